@@ -43,7 +43,7 @@ package cmb_pkg;
   localparam int unsigned LFSR_W = 32;
   localparam int unsigned NUM_PATTERNS = 8;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 32'hACE1_2468;
-  localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;  // x^32 + x^22 + x^2 + x + 1
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h0040_0007;  // x^32 + x^22 + x^2 + x + 1
   localparam logic [STEP_W-1:0] STEP_BUDGET_RESET = 32'h0010_0000;
   localparam logic [BUDGET_W-1:0] TOGGLE_BUDGET_RESET = 16'hFFFF;
 
@@ -279,6 +279,7 @@ package cmb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_PC            = 10'h010;
   localparam logic [REG_ADDR_W-1:0] REG_STEPS         = 10'h011;
   localparam logic [REG_ADDR_W-1:0] REG_OVERWEIGHT    = 10'h012;
+  localparam logic [REG_ADDR_W-1:0] REG_BYTE_MASK     = 10'h013;
   localparam logic [REG_ADDR_W-1:0] REG_FAIL_COUNT    = 10'h020;  // + instance, 32 words
   localparam logic [REG_ADDR_W-1:0] REG_LOG_BASE      = 10'h040;  // diagnostics block
   localparam logic [REG_ADDR_W-1:0] REG_RA_BASE       = 10'h060;  // repair block

@@ -1,0 +1,187 @@
+=============
+Design review
+=============
+
+We reviewed the plan before any design work by working concrete cases through
+it. Every fault below was fixed in the architecture, and the fix is part of
+``interface.rst``. DR rows come from the first pass and SR rows from a second
+pass over the plan. A test marked "planned" belongs to a unit that is not
+built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Four instances with different column mux in one group (4096 as 1024x4,
+       2048 as 256x8, 1024 as 256x4, 512 as 64x8). Central row and column
+       counters sized to the largest rows times the largest column mux give
+       8,192 slots per element, so March C- takes 81,920 cycles instead of
+       about 41,024. In complement mode a 512-word instance in a 1024-word
+       group visits every address twice and fails falsely.
+     - high
+     - Address counters sit in each wrapper with the instance's own limits.
+       The central part only counts slots up to the group's largest length.
+       Complement and 2^i sequences are per instance, each address once.
+     - Top test ``mixed_group``, fault campaign
+   * - DR-2
+     - A fabric node that stalls on its own children lets a sibling subtree
+       run one or two slots ahead. Fail flags of different slots merge into
+       one vector, records carry the wrong tag, and a stopped run logs
+       differently from a straight one.
+     - high
+     - Fixed-latency fabric with a single registered hold at the root.
+     - Fabric unit test ``fabric_latency``
+   * - DR-3
+     - Stop after one record, with two instances failing on alternate slots.
+       Each wrapper keeps accepting until its own FIFO is full, so far more
+       non-zero slot vectors reach the collector than its FIFO can take, and
+       fails are lost or mislabeled.
+     - high
+     - Only non-zero vectors enter the vector FIFO, which is part of the hold
+       loop. Every FIFO has room for the whole hold window. Stop drives the
+       root hold directly.
+     - Planned: fail capture test, hold-protocol model
+   * - DR-4
+     - The log holds 15 records and one slot fails in instances 2 and 9.
+       Logging instance 2 fills the log, then count mode consumes the whole
+       vector, counting 17 fails for 16 and popping wrapper 2 twice.
+     - medium
+     - A vector bit is cleared as its record is logged. Only the bits left
+       are counted and popped.
+     - Planned: fail capture test
+   * - DR-5
+     - Two spare rows, one spare column and a four-cell store. Rows 10 and 20
+       each have two faulty bits that never fail in the same read, then row
+       30 has one. The store overflows and the instance is called
+       unrepairable, although rows 10 and 20 plus one column repair it. With
+       no spare rows the store is empty and one stuck cell is unrepairable.
+     - high
+     - Must-repair per line over accumulated distinct cells against the
+       spares still free. Promoted lines leave the store, the column rule runs
+       before a cell is stored, and an instance lacking one spare kind needs
+       no store.
+     - Planned: redundancy analysis test
+   * - DR-6
+     - Wafer sort fuses spare row 0 onto row 100. At final test a new defect
+       on row 200 takes spare row 0 again, which undoes the repair of row
+       100, and the appended record overrides the first.
+     - high
+     - Each analysis starts from the applied repair and reports the merged
+       word.
+     - Planned: redundancy analysis test
+   * - DR-7
+     - An odd number of TAP accesses, then Test-Logic-Reset or a core reset
+       alone. The toggle of the side in reset returns to 0, the other side
+       sees an edge and performs the last request again, a START for example.
+     - high
+     - A one-sided reset never creates a request edge. A request that meets
+       a reset is performed at most once and its response says so. The
+       handshake is now four-phase (SR-5).
+     - TAP unit test ``tap_reset_odd_access``
+   * - DR-8
+     - Repair loaded at power-on, functional traffic running, then
+       ``i_rst_n`` pulses alone. Soft repair is cleared and repaired rows
+       return bad data without any sign.
+     - high
+     - Applied repair and its valid flag reset only on ``i_por_n``, and
+       ``o_repair_valid`` reports it.
+     - Planned: repair chain test
+   * - DR-9
+     - Final-test programming of a second segment stops after its header
+       (reset, power loss or weak bits). The load refuses the whole image for
+       good, the wafer-sort repair is lost, and the weak bits cannot be
+       pulsed again.
+     - high
+     - The commit word is programmed last. A segment without it is skipped
+       by its length and flagged. A word may be pulsed again while it has no
+       bit outside its target.
+     - Planned: fuse controller test
+   * - DR-10
+     - Four flips turn a header of data weight 1 (codeword weight 4) into a
+       blank word. A loader that stops at the first blank word applies only
+       the older segment and raises no flag.
+     - high
+     - The image ends at the first blank header position and every later
+       word must be blank. The header has a tag and is covered by the CRC.
+       The commit word is a high-weight constant.
+     - Planned: fuse controller test
+   * - DR-11
+     - Forming the first group one instance per cycle adds about 30 cycles,
+       and waiting for the repair search about 100, against 64 cycles of
+       overhead allowed for March C-.
+     - medium
+     - The first group is formed while idle. Done does not wait for the
+       search, and verdicts have their own valid bit.
+     - Top test ``march_cm_cycles``
+   * - SR-1
+     - A core reset during the power-on fuse load. Only the release of
+       ``i_por_n`` starts the load, so once ``i_rst_n`` rises nothing starts
+       it again. Repair stays cleared and ``o_repair_valid`` stays low, and
+       an integrator waiting for it never starts traffic.
+     - high
+     - A load-pending flag that only ``i_por_n`` sets and only a finished
+       load clears. The load starts or restarts whenever the flag is set and
+       core reset is released.
+     - Planned: fuse controller test
+   * - SR-2
+     - Row 5 fails and gets spare row 0, which is itself faulty. In the
+       retest the analysis is seeded and row 5 fails again. Treated as
+       covered, the fail is dropped and the word is called good. Counted only
+       as a used spare, row 5 also takes spare row 1, so two spares serve one
+       address. Either word can be fused and a bad row ships.
+     - high
+     - Seeded lines are kept apart from lines promoted in the current pass.
+       Any fail on a seeded line makes the instance unrepairable.
+     - Planned: redundancy analysis test
+   * - SR-3
+     - Programming is cut after two bits of a new header are burnt. At the
+       next power-on the header has a double error and no known length, so
+       the image is corrupt and the valid older segment is not applied. The
+       header can only be rewritten to a value containing both bits, so the
+       die is lost. A cut inside a record word clashes with the rule that
+       every word must decode.
+     - high
+     - Skipped segments are exempt from decode and CRC checks. RECOVER burns
+       a partial header to all ones, which the loader skips as one void word.
+       An all-one array is still corrupt.
+     - Planned: fuse controller test
+   * - SR-4
+     - A segment of length 7 at words 7 to 13 gets the four flips of length
+       bit 3 and the three check bits that cover it. This is a valid
+       codeword of length 15, and its commit position (word 21) is blank. The
+       segment is taken as interrupted and skipped without a CRC check, and
+       the older segment is applied alone. Three of the four flips miscorrect
+       to the same result.
+     - high
+     - When a commit position is blank, the segment's whole span is searched
+       for the commit constant. If it is found, or the span runs past the end
+       of the array, the image is corrupt and nothing is applied.
+     - Planned: fuse controller test
+   * - SR-5
+     - Both bridge sides reset together with a toggle handshake in which each
+       side adopts the other's level. The request toggle is 1 and the core
+       state 0, both resets end within the synchronizer delay, and the core
+       performs an access that nobody requested. In a netlist started from X
+       each side copies the other's X and the handshake never becomes known.
+     - high
+     - Four-phase handshake with both levels reset to 0. After a core reset
+       a request that is already high is acknowledged with ``met_reset`` and
+       not performed, and the TAP side waits for acknowledge low.
+     - TAP unit test ``tap_both_resets``
+   * - SR-6
+     - TCK stops in Shift-DR, ``i_trst_n`` pulses low and is released with
+       TMS high. With a synchronized TRST the controller has not reached
+       Test-Logic-Reset, and the following TMS sequence 0, 1, 0, 0 ends in
+       the wrong state whether or not the synchronizer kept the pulse.
+     - medium
+     - ``i_trst_n`` clears the TAP state and IR asynchronously, without a
+       release synchronizer, as IEEE 1149.1 requires. Bridge registers keep
+       a synchronous reset. This is the only exception to the synchronous
+       reset rule.
+     - TAP unit test ``tap_async_trst``

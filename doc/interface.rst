@@ -1,0 +1,2264 @@
+=========================
+Coesfeld-MBIST interface
+=========================
+
+Design
+======
+
+Coesfeld-MBIST is a programmable memory BIST and repair block. One microcoded
+controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
+by 144 bits, and up to four ROMs. It logs fails, works out a repair for each
+instance (up to four spare rows and two spare columns), applies it through a
+serial repair chain and keeps it in a one-time-programmable fuse array.
+
+Two hosts reach the same register file. An IEEE 1149.1 TAP on TCK serves the
+tester, and an APB4 slave on the core clock serves software in the field. A
+run starts from a register write. The sequencer fetches instructions from the
+loadable microcode store or from the built-in algorithm ROM and issues one
+operation slot per cycle. A fixed-latency fabric broadcasts each slot to all
+wrappers of the current group, and each wrapper walks its own address space,
+expands the background, drives its memory and compares the read data.
+
+::
+
+     i_tck i_tms i_tdi i_trst_n              i_p* (APB4)
+          |                                      |
+   TCK  +-v-----------+                    +-----v------+
+        | TAP, IR, DR |                    | APB4 slave |  HAS_APB
+        +-----+-------+                    +-----+------+
+              | four-phase bridge                |
+   -----------+----------------------------------+-------------- i_clk
+        +-----v----------------------------------v-----+
+        |                 register file                |--> o_irq
+        +----+-----------------+--------------------+--+    o_busy o_done o_fail
+             |                 |                    |
+      +------v------+   +------v-----+    +---------v--------+
+      | sequencer   |   | scheduler  |    | fail capture     |  HAS_DIAG
+      | ucode store |   | groups,    |    | collector,       |
+      | alg ROM     |   | budget     |    | 16-record log    |
+      +------+------+   +------+-----+    +---------^--------+
+             | slots, hold     | group              | fail records
+      +------v-----------------v-----+              |
+      | broadcast fabric             |--------------+
+      | fixed latency, root hold     |<-- fail flags, hold requests
+      +------+-----------------------+
+             |
+      +------v-------------------+        +---------------+
+      | memory wrapper x N       |------->| SRAM i        |
+      | counters, background,    |<-------|               |
+      | mux, compare, fail FIFO, |        +---------------+
+      | repair analysis          |<------ i_fn_* (functional)
+      +------+-------------------+
+             | repair chain                              HAS_REPAIR
+      +------v------+      +-------------+
+      | chain ctrl  |<---->| fuse ctrl   |<----> fuse macro (o_fuse_*)
+      +-------------+      +-------------+
+      | ROM wrapper x R, MISR   |------> ROM r               HAS_ROM
+      +-------------------------+
+
+Builds
+======
+
+Build options
+-------------
+
+The options are parameters of ``cmb_top`` and take their defaults from the
+build's configuration package ``cmb_cfg_pkg``. The port list is the same in
+all builds. An option that is off removes its logic, its registers become
+unmapped, and its outputs are driven as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Removes
+     - Seen at the ports and registers when off
+   * - ``HAS_REPAIR``
+     - Redundancy analysis, repair chain, fuse controller, wrapper repair
+       registers
+     - Registers 0x060 to 0x0DF and 0x200 to 0x27F unmapped. ``MODE.retest``
+       reads 0. ``o_mem_repair`` and fuse outputs are 0. ``o_repair_valid``
+       is high whenever the synchronized ``i_por_n`` is released.
+   * - ``HAS_DIAG``
+     - Wrapper fail FIFOs, collector, vector FIFO, fail log, stop and resume
+     - Registers 0x040 to 0x05F and 0x100 to 0x1FF unmapped.
+       ``MODE.stop_en`` and ``MODE.stop_n`` read 0. ``CTRL.RESUME`` is always
+       refused. ``FAIL_COUNT`` and ``INST_FAIL`` remain.
+   * - ``HAS_ROM``
+     - ROM wrappers and MISRs
+     - Registers 0x0E0 to 0x0FF unmapped. ROM ports pass the functional side
+       through. A START with ``MODE.src`` = ROM test is refused.
+   * - ``HAS_APB``
+     - APB4 slave
+     - APB inputs are ignored. ``o_pready`` is 1, ``o_pslverr`` is 1 and
+       ``o_prdata`` is 0, so a stray access completes with an error instead
+       of hanging the bus.
+
+Shipped builds
+--------------
+
+Each build has its own file list and configuration package. ``FABRIC_LAT`` is
+the fabric depth in cycles (see `Slot pipeline and latencies`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - SRAM instances
+     - ROMs
+     - Options
+     - ``FABRIC_LAT``
+     - Purpose
+   * - default
+     - 8, see below
+     - 1 (1024 x 32)
+     - all
+     - 1
+     - The shipped build.
+   * - lean
+     - 3 (1024 x 32, 384 x 16, 256 x 72), no spares
+     - none active
+     - none
+     - 1
+     - Smallest configuration.
+   * - max
+     - 32, up to 65536 x 144
+     - 4
+     - all
+     - 2
+     - Limits of all fields.
+   * - pnr
+     - 8 ASAP7 fakeram macros (3 x 256x32, 2 x 64x21, 2 x 128x64,
+       1 x 2048x39), no spares, column mux 1
+     - none active
+     - repair, diagnostics, APB
+     - 1
+     - Layout. Repair ports are tied off at the layout top.
+
+Default build instances
+-----------------------
+
+``aw`` is the packed address width (bank, row and column field widths added,
+see `Address sequences`_). Column maps are identity (``c``) or gray
+(``c ^ (c >> 1)``). Bit maps are identity (``b``), pair swap (``b ^ 1``) or
+reverse (``width - 1 - b``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inst
+     - Depth x width
+     - Banks
+     - Rows
+     - Col mux
+     - aw
+     - Read lat
+     - ECC
+     - Byte write
+     - Spare rows
+     - Spare cols
+     - Weight
+     - Col map
+     - Bit map
+   * - 0
+     - 4096 x 32
+     - 1
+     - 1024
+     - 4
+     - 12
+     - 1
+     - no
+     - no
+     - 2
+     - 1
+     - 8
+     - gray
+     - identity
+   * - 1
+     - 2048 x 64
+     - 1
+     - 256
+     - 8
+     - 11
+     - 2
+     - no
+     - no
+     - 4
+     - 2
+     - 12
+     - identity
+     - pair swap
+   * - 2
+     - 1024 x 16
+     - 1
+     - 256
+     - 4
+     - 10
+     - 3
+     - no
+     - no
+     - 1
+     - 0
+     - 3
+     - gray
+     - reverse
+   * - 3
+     - 512 x 8
+     - 1
+     - 64
+     - 8
+     - 9
+     - 1
+     - no
+     - no
+     - 0
+     - 2
+     - 1
+     - identity
+     - identity
+   * - 4
+     - 640 x 64
+     - 1
+     - 160
+     - 4
+     - 10
+     - 2
+     - yes
+     - no
+     - 2
+     - 2
+     - 10
+     - identity
+     - identity
+   * - 5
+     - 1536 x 144
+     - 1
+     - 384
+     - 4
+     - 11
+     - 3
+     - no
+     - no
+     - 4
+     - 2
+     - 24
+     - gray
+     - pair swap
+   * - 6
+     - 256 x 40
+     - 2
+     - 32
+     - 4
+     - 8
+     - 2
+     - no
+     - yes
+     - 1
+     - 1
+     - 4
+     - identity
+     - identity
+   * - 7
+     - 8192 x 20
+     - 2
+     - 512
+     - 8
+     - 13
+     - 1
+     - no
+     - no
+     - 3
+     - 0
+     - 5
+     - gray
+     - identity
+
+Ports
+=====
+
+``N`` is ``cmb_cfg_pkg::NUM_INST`` and ``R`` is ``cmb_cfg_pkg::NUM_ROM``.
+Per-instance buses are packed arrays ``[N-1:0][W-1:0]``. Widths come from
+``cmb_pkg`` (``ADDR_W_MAX`` 16, ``DATA_W_MAX`` 144, ``REPAIR_W`` 94,
+``FUSE_ADDR_W`` 8, ``FUSE_WORD_W`` 39, ``FUSE_BIT_W`` 6). "Core reset" means
+``i_rst_n`` or ``i_por_n`` low, or either not yet released by its
+synchronizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - In reset
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     -
+     -
+     - Core clock, 450 MHz. Also PCLK of the APB slave.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - ``i_clk``
+     -
+     - Core reset, active low.
+   * - ``i_por_n``
+     - in
+     - 1
+     - ``i_clk``
+     -
+     - Power-on reset, active low.
+   * - ``i_tck``
+     - in
+     - 1
+     -
+     -
+     - TAP clock, up to 50 MHz.
+   * - ``i_tms``, ``i_tdi``
+     - in
+     - 1
+     - ``i_tck`` rising
+     -
+     - TAP mode select and data in.
+   * - ``i_trst_n``
+     - in
+     - 1
+     - asynchronous
+     -
+     - TAP reset, active low.
+   * - ``o_tdo``
+     - out
+     - 1
+     - ``i_tck`` falling
+     - 0
+     - TAP data out, meaningful while ``o_tdo_en`` is high.
+   * - ``o_tdo_en``
+     - out
+     - 1
+     - ``i_tck`` falling
+     - 0
+     - High in Shift-IR and Shift-DR.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - ``i_clk``
+     - ignored
+     - APB4 control.
+   * - ``i_paddr``
+     - in
+     - 12
+     - ``i_clk``
+     - ignored
+     - Byte address. Bits 11:2 are the word address, bits 1:0 are ignored.
+   * - ``i_pwdata``
+     - in
+     - 32
+     - ``i_clk``
+     - ignored
+     - Write data.
+   * - ``i_pstrb``
+     - in
+     - 4
+     - ``i_clk``
+     - ignored
+     - Must be 0xF on writes.
+   * - ``i_pprot``
+     - in
+     - 3
+     - ``i_clk``
+     - ignored
+     - Ignored.
+   * - ``o_prdata``
+     - out
+     - 32
+     - ``i_clk``
+     - 0
+     - Read data, valid with ``o_pready``.
+   * - ``o_pready``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Transfer complete.
+   * - ``o_pslverr``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Transfer refused, valid with ``o_pready``.
+   * - ``o_irq``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_EN)``.
+   * - ``o_busy``, ``o_done``, ``o_fail``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Copies of ``STATUS.busy``, ``STATUS.done`` and ``STATUS.fail``.
+   * - ``o_repair_valid``
+     - out
+     - 1
+     - ``i_clk``
+     - 0 in power-on reset, kept through ``i_rst_n``
+     - Applied repair is final and functional traffic may start.
+   * - ``o_fuse_addr``
+     - out
+     - 8
+     - ``i_clk``
+     - 0
+     - Fuse word address.
+   * - ``o_fuse_sense``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Fuse read strobe.
+   * - ``i_fuse_rdata``
+     - in
+     - 39
+     - ``i_clk``
+     -
+     - Fuse word, data in 31:0 and check bits in 38:32.
+   * - ``o_fuse_pgm``
+     - out
+     - 1
+     - ``i_clk``
+     - 0
+     - Fuse program pulse.
+   * - ``o_fuse_bit``
+     - out
+     - 6
+     - ``i_clk``
+     - 0
+     - Bit to program, 0 to 38.
+   * - ``o_mem_ce``, ``o_mem_we``
+     - out
+     - N
+     - ``i_clk``
+     - functional
+     - Memory chip enable and write enable.
+   * - ``o_mem_addr``
+     - out
+     - N x 16
+     - ``i_clk``
+     - functional
+     - Memory address.
+   * - ``o_mem_wdata``, ``o_mem_wmask``
+     - out
+     - N x 144
+     - ``i_clk``
+     - functional
+     - Write data and bit write enables (1 = write the bit).
+   * - ``o_mem_ecc_bypass``
+     - out
+     - N
+     - ``i_clk``
+     - 0
+     - ECC bypass, equal to ``o_test_mode`` on ECC instances, else 0.
+   * - ``i_mem_rdata``
+     - in
+     - N x 144
+     - ``i_clk``
+     -
+     - Memory read data.
+   * - ``o_mem_repair``
+     - out
+     - N x 94
+     - ``i_clk``
+     - 0 in power-on reset, kept through ``i_rst_n``
+     - Applied soft repair, ``repair_word_t``.
+   * - ``o_test_mode``
+     - out
+     - N
+     - ``i_clk``
+     - 0
+     - Instance under test, functional port ignored.
+   * - ``i_fn_ce``, ``i_fn_we``
+     - in
+     - N
+     - ``i_clk``
+     -
+     - Functional requests.
+   * - ``i_fn_addr``
+     - in
+     - N x 16
+     - ``i_clk``
+     -
+     - Functional address.
+   * - ``i_fn_wdata``, ``i_fn_wmask``
+     - in
+     - N x 144
+     - ``i_clk``
+     -
+     - Functional write data and bit enables.
+   * - ``o_fn_rdata``
+     - out
+     - N x 144
+     - ``i_clk``
+     - ``i_mem_rdata``
+     - Always equal to ``i_mem_rdata``.
+   * - ``o_rom_ce``
+     - out
+     - R
+     - ``i_clk``
+     - functional
+     - ROM chip enable.
+   * - ``o_rom_addr``
+     - out
+     - R x 16
+     - ``i_clk``
+     - functional
+     - ROM word address.
+   * - ``i_rom_rdata``
+     - in
+     - R x 144
+     - ``i_clk``
+     -
+     - ROM data.
+   * - ``o_rom_test_mode``
+     - out
+     - R
+     - ``i_clk``
+     - 0
+     - ROM under test, functional ROM port ignored.
+   * - ``i_fn_rom_ce``
+     - in
+     - R
+     - ``i_clk``
+     -
+     - Functional ROM request.
+   * - ``i_fn_rom_addr``
+     - in
+     - R x 16
+     - ``i_clk``
+     -
+     - Functional ROM address.
+   * - ``o_fn_rom_rdata``
+     - out
+     - R x 144
+     - ``i_clk``
+     - ``i_rom_rdata``
+     - Always equal to ``i_rom_rdata``.
+
+"Functional" means that the test/functional mux is in its reset position, so
+the output equals the matching functional input (``o_mem_ce = i_fn_ce`` and so
+on). Only the mux is in series on the functional path.
+
+Parameters of ``cmb_top`` are ``HAS_REPAIR``, ``HAS_DIAG``, ``HAS_ROM``,
+``HAS_APB`` and ``IDCODE`` (default 0x0C3B5001).
+
+Memory port packing
+-------------------
+
+* ``o_mem_addr[i]`` is ``{bank, row, col}`` packed with the instance's own field
+  widths, right aligned, with the upper bits 0.
+* Data bits at or above the instance width are 0 on ``o_mem_wdata`` and
+  ``o_mem_wmask`` and are ignored on ``i_mem_rdata``.
+* In test mode ``o_mem_wmask`` is all ones within the width, except on byte
+  write instances, where the bits of byte ``j`` follow ``BYTE_MASK[j]``.
+  ``o_mem_wdata`` and ``o_mem_wmask`` are only meaningful while
+  ``o_mem_we`` is high.
+* A read presented (``o_mem_ce`` high, ``o_mem_we`` low) in cycle ``c``
+  returns ``i_mem_rdata`` in cycle ``c + read_lat``. A write takes effect at
+  the end of the cycle that presents it.
+* With the ECC bypass off, an ECC instance corrects single-bit errors itself.
+  In test mode the bypass is on, so the compare sees raw cells.
+* ROM ports work the same way with a plain word address and the ROM's own
+  read latency.
+
+Clocks and resets
+=================
+
+The core clock runs all units except the TAP controller, its registers and
+the TCK side of the register bridge. The bridge is the only clock crossing.
+The APB slave, memories, ROMs and the fuse macro run on ``i_clk``.
+
+All resets are active low. ``i_rst_n`` and ``i_por_n`` act at the first
+``i_clk`` rising edge at which they are low and are released through a
+two-stage reset synchronizer, so logic leaves reset two ``i_clk`` cycles after
+the pin rises. A pulse on either of them must cover at least two rising edges
+of ``i_clk``. ``i_trst_n`` clears the TAP controller state and the instruction
+register asynchronously, without a clock and without a release synchronizer,
+as IEEE 1149.1 requires for TRST. These two registers are the only ones with
+an asynchronous reset. The other TCK registers, including the TCK side of the
+bridge, resets synchronously from ``i_trst_n`` through a synchronizer and on
+every TCK edge while the controller is in Test-Logic-Reset.
+
+.. list-table:: What each reset does alone
+   :header-rows: 1
+
+   * - Reset
+     - Clears
+     - Keeps
+     - Ports while low
+   * - ``i_rst_n``
+     - Core units return to idle. Any run, chain operation or fuse
+       operation is aborted, and registers return to their reset values.
+     - Applied repair, ``o_repair_valid``, the load-pending flag, the result
+       of the last fuse load, microcode store contents, the TAP and its
+       instruction.
+     - ``o_pready`` low. The bridge answers every TAP access with
+       ``core_reset`` and performs nothing. Memory and ROM ports are
+       functional. Fuse outputs are 0.
+   * - ``i_por_n``
+     - Everything ``i_rst_n`` clears, plus the applied repair of all
+       wrappers, ``o_repair_valid`` and the fuse load result. It sets the
+       load-pending flag.
+     - Microcode store contents, the TAP.
+     - As for ``i_rst_n``, and ``o_mem_repair`` is 0.
+   * - ``i_trst_n``
+     - TAP controller to Test-Logic-Reset and IR to IDCODE at once. The TCK
+       side of the bridge drops its request and its stored response.
+     - Everything in the core domain. A running test continues.
+     - ``o_tdo_en`` low.
+
+No port accepts a transfer while the logic behind it is in reset. APB holds
+``o_pready`` low, the bridge refuses TAP requests with ``core_reset``, the
+fuse controller drives no sense or program pulse, and the TAP ignores TCK while
+``i_trst_n`` is low. The functional memory path does not depend on any reset
+of this block.
+
+The microcode store is a RAM with no reset. Its contents are unknown after
+power-up, so a program must be loaded before the first run with
+``MODE.src`` = microcode.
+
+Register access
+===============
+
+One register file serves both hosts. It performs at most one access per
+cycle. When the TAP bridge and APB request in the same cycle, the one that
+was not served last goes first and the other follows in the next cycle (after
+reset the TAP goes first), so neither can starve. A write takes effect before
+any access served in a later cycle.
+
+An access either completes or is refused with an error. A refused write
+changes nothing. An access is refused when:
+
+* its address is unmapped, or belongs to an option that is off
+* it writes a read-only register
+* it is a run-changing write while a run is busy (``MODE``, ``INST_SEL``,
+  ``TOGGLE_BUDGET``, ``STEP_BUDGET``, ``UCODE_ADDR``, ``UCODE_LO``,
+  ``UCODE_HI``, ``BYTE_MASK``, ``ROM_SEL``, ``MISR_POLY``, ``ROM_EXP``,
+  ``CTRL.START``)
+* it writes ``CTRL.RESUME`` while the run is not stopped
+* it writes ``CTRL``, ``CHAIN_CTRL`` or ``FUSE_CMD`` with more than one bit
+  set
+* it is a command that the sections below list as refused in the current
+  state
+
+Reads of mapped addresses never fail. Write-only registers read 0. Reserved
+bits read 0 and ignore writes. ``CTRL.ABORT`` while idle does nothing and is
+not an error.
+
+APB slave
+---------
+
+The slave follows APB4. ``i_paddr[11:2]`` is the word address. ``o_prdata``
+is valid in the cycle in which ``o_pready`` is high and is 0 for writes and
+refused reads. ``o_pslverr`` is high for a refused access and for a write
+with ``i_pstrb`` other than 0xF (nothing is written). A transfer waits at most
+two cycles in the access phase while the core is out of reset, because the
+arbiter makes it lose to the TAP at most once. A transfer that is in progress
+when core reset is asserted is held with ``o_pready`` low and is performed
+after the reset ends, against reset values.
+
+TAP
+---
+
+The TAP has a 4-bit instruction register that captures 0b0101. Test-Logic-Reset
+selects IDCODE. ``o_tdo`` and ``o_tdo_en`` change on the falling edge of TCK.
+Data registers shift least significant bit first. There is no boundary scan
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IR
+     - Instruction
+     - DR length
+     - Capture
+     - Update
+   * - 0x1
+     - IDCODE
+     - 32
+     - ``IDCODE`` parameter, default 0x0C3B5001
+     - nothing
+   * - 0x8
+     - REGACC
+     - 44
+     - Response of the last request
+     - Command, see below
+   * - 0xF and all other codes
+     - BYPASS
+     - 1
+     - 0
+     - nothing
+
+REGACC command, shifted in:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43
+     - ``valid``
+     - 1 launches a request, 0 is a status poll that launches nothing
+   * - 42
+     - ``write``
+     - 1 write, 0 read
+   * - 41:32
+     - ``addr``
+     - Word address
+   * - 31:0
+     - ``wdata``
+     - Write data
+
+REGACC response, loaded at Capture-DR and shifted out while the next command
+shifts in:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43:37
+     - reserved
+     - 0
+   * - 36
+     - ``pending``
+     - A launched request has not finished its handshake
+   * - 35
+     - ``met_reset``
+     - The last request met a reset and was performed at most once
+   * - 34
+     - ``core_reset``
+     - The core is in reset now, or the last request was refused because it
+       was
+   * - 33
+     - ``error``
+     - The last request was refused, unmapped or met a reset
+   * - 32
+     - ``done``
+     - The fields below describe the last request
+   * - 31:0
+     - ``rdata``
+     - Read data, 0 for writes and refused requests
+
+An Update-DR with ``valid`` = 1 launches the request unless one is pending. A
+command that arrives while a request is pending is dropped, and the next
+capture shows ``pending`` = 1. While ``done`` = 0 the ``error`` and ``rdata``
+fields are 0. If the synchronized core reset is active at Update-DR, nothing
+is launched and the response is ``done`` = 1, ``core_reset`` = 1,
+``error`` = 1, ``rdata`` = 0.
+
+Host timing rules
+~~~~~~~~~~~~~~~~~
+
+* After the Update-DR that launches a request, the host spends at least 8 TCK
+  cycles in Run-Test/Idle, or in other states, before the Capture-DR that
+  reads its response. This holds for any TCK period of at least nine
+  ``i_clk`` periods.
+* A capture that comes too early shows ``pending`` = 1 and ``done`` = 0. The
+  host then polls with ``valid`` = 0 until ``done`` = 1.
+* A host that starts a run polls ``STATUS`` until ``busy`` = 0. While
+  ``core_reset`` = 1 no request can be performed.
+
+Bridge handshake
+~~~~~~~~~~~~~~~~
+
+The bridge uses a four-phase handshake. The TCK side owns a request level and
+holds the command stable while it is high. The core side owns an acknowledge
+level. Both levels reset to 0.
+
+1. The TCK side raises the request.
+2. The core side sees request high and acknowledge low, performs the access
+   once through the register file, latches the result and raises
+   acknowledge.
+3. The TCK side sees acknowledge high, stores the response (``done`` = 1) and
+   drops the request.
+4. The core side sees request low and drops acknowledge. The TCK side is idle
+   again once it sees acknowledge low, and only then clears ``pending``.
+
+The cases where a reset meets the handshake are in `Resets in mid-operation`_.
+
+Register map
+============
+
+Word addresses are given. The APB byte address is four times the word address.
+Names match ``cmb_pkg`` and ``include/cmb_regs.h``. Entries of an array that
+lie past the build's instance or ROM count read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434D4201
+     - "CMB" and version 1
+   * - 0x001
+     - ``BUILD``
+     - RO
+     - build
+     - [5:0] ``NUM_INST``, [10:8] ``NUM_ROM``, [16] ``HAS_REPAIR``,
+       [17] ``HAS_DIAG``, [18] ``HAS_ROM``, [19] ``HAS_APB``.
+       Default build 0x000F0108.
+   * - 0x002
+     - ``CTRL``
+     - WO
+     - 0
+     - [0] START, [1] ABORT, [2] RESUME. Write 1 to act.
+   * - 0x003
+     - ``MODE``
+     - RW
+     - 0
+     - See field table
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0x1, bit 19 as ``o_repair_valid``
+     - See field table
+   * - 0x005
+     - ``INST_SEL``
+     - RW
+     - all instances
+     - Bit i selects SRAM instance i. Bits at or above ``NUM_INST`` read 0.
+   * - 0x006
+     - ``TOGGLE_BUDGET``
+     - RW
+     - 0xFFFF
+     - [15:0] toggle budget of a group
+   * - 0x007
+     - ``STEP_BUDGET``
+     - RW
+     - 0x00100000
+     - Instructions a group may execute
+   * - 0x008
+     - ``RUN_CYCLES``
+     - RO
+     - 0
+     - Cycles from START accepted to done, saturating
+   * - 0x009
+     - ``INST_FAIL``
+     - RO
+     - 0
+     - Bit i: instance i had a failing compare in the last run
+   * - 0x00A
+     - ``UCODE_ADDR``
+     - RW
+     - 0
+     - [5:0] store address of the next instruction write
+   * - 0x00B
+     - ``UCODE_LO``
+     - RW
+     - 0
+     - Instruction bits 31:0, holding register
+   * - 0x00C
+     - ``UCODE_HI``
+     - RW
+     - 0
+     - [15:0] instruction bits 47:32. A write stores ``{HI, LO}`` at
+       ``UCODE_ADDR`` and increments ``UCODE_ADDR`` (63 wraps to 0).
+   * - 0x00D
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - [3:0] interrupt enables
+   * - 0x00E
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] done, [1] error, [2] stopped, [3] fuse
+   * - 0x00F
+     - ``GROUP``
+     - RO
+     - 0
+     - Mask of the group running now, or of the last group
+   * - 0x010
+     - ``PC``
+     - RO
+     - 0
+     - [5:0] program counter, [9:8] loop stack depth
+   * - 0x011
+     - ``STEPS``
+     - RO
+     - 0
+     - Instructions executed in the last run, all groups, saturating
+   * - 0x012
+     - ``OVERWEIGHT``
+     - RO
+     - 0
+     - Bit i: instance i is selected and its weight alone exceeds the budget
+   * - 0x013
+     - ``BYTE_MASK``
+     - RW
+     - 0x3FFFF
+     - [17:0] byte j takes part in writes (byte write instances) and in
+       compares (all instances)
+   * - 0x020 + i
+     - ``FAIL_COUNT[i]``
+     - RO
+     - 0
+     - [15:0] failing read compares of instance i in the last run, saturating
+   * - 0x040
+     - ``LOG_COUNT``
+     - RO
+     - 0
+     - [4:0] records held in the log, 0 to 16
+   * - 0x041
+     - ``LOG_OVERFLOW``
+     - RO
+     - 0
+     - [15:0] fails counted but not logged, saturating
+   * - 0x042
+     - ``LOG_TOTAL``
+     - RO
+     - 0
+     - Records logged since START, including those released by RESUME,
+       saturating
+   * - 0x060
+     - ``RA_STATUS``
+     - RO
+     - 0
+     - [0] valid, [1] searching, [2] the last run was a repair-and-retest run
+   * - 0x061
+     - ``RA_VERDICT_LO``
+     - RO
+     - 0xFFFFFFFF
+     - Verdict of instance i (i < 16) in bits 2i+1:2i, test pass
+   * - 0x062
+     - ``RA_VERDICT_HI``
+     - RO
+     - 0xFFFFFFFF
+     - Same for instances 16 to 31
+   * - 0x063
+     - ``RETEST_VERDICT_LO``
+     - RO
+     - 0xFFFFFFFF
+     - Verdicts of the retest pass, instances 0 to 15
+   * - 0x064
+     - ``RETEST_VERDICT_HI``
+     - RO
+     - 0xFFFFFFFF
+     - Same for instances 16 to 31
+   * - 0x070
+     - ``CHAIN_CTRL``
+     - WO
+     - 0
+     - [0] CAPTURE, [1] SHIFT, [2] UPDATE, [3] REPLACE
+   * - 0x071
+     - ``CHAIN_STATUS``
+     - RO
+     - 0
+     - [0] busy, [1] window holds a segment, [2] captured and not yet updated
+   * - 0x072
+     - ``CHAIN_INST``
+     - RW
+     - 0
+     - [4:0] instance that SHIFT and REPLACE address
+   * - 0x074 to 0x076
+     - ``CHAIN_WORD0`` to ``CHAIN_WORD2``
+     - RW
+     - 0
+     - Segment window, ``repair_word_t`` bits 31:0, 63:32 and 93:64
+   * - 0x0C0
+     - ``FUSE_CMD``
+     - WO
+     - 0
+     - [0] LOAD, [1] PROGRAM, [2] RECOVER, [3] READ
+   * - 0x0C1
+     - ``FUSE_STATUS``
+     - RO
+     - see text
+     - See field table
+   * - 0x0C2
+     - ``FUSE_RETRY``
+     - RW
+     - 0x0303
+     - [3:0] extra load attempts, [11:8] extra pulses per bit when programming
+   * - 0x0C3
+     - ``FUSE_SENSE``
+     - RW
+     - 8
+     - [7:0] sense strobe length in cycles (0 acts as 1)
+   * - 0x0C4
+     - ``FUSE_PULSE``
+     - RW
+     - 450
+     - [15:0] program pulse length in cycles (0 acts as 1)
+   * - 0x0C5
+     - ``FUSE_ADDR``
+     - RW
+     - 0
+     - [7:0] word that READ reads
+   * - 0x0C6
+     - ``FUSE_RDATA``
+     - RO
+     - 0
+     - Raw data bits of the word read by READ
+   * - 0x0C7
+     - ``FUSE_RCHECK``
+     - RO
+     - 0
+     - [6:0] raw check bits, [8] one bit corrected, [9] uncorrectable,
+       [10] blank, [11] void
+   * - 0x0C8
+     - ``FUSE_IMAGE``
+     - RO
+     - 0
+     - [8:0] image end, [23:16] segments applied, [31:24] records applied,
+       both saturating, from the last scan
+   * - 0x0E0
+     - ``ROM_STATUS``
+     - RO
+     - 0
+     - [3:0] ROM r swept in the last ROM run, [11:8] ROM r signature differs
+       from its expected value
+   * - 0x0E1
+     - ``MISR_POLY``
+     - RW
+     - 0x04C11DB7
+     - MISR feedback constant
+   * - 0x0E2
+     - ``ROM_SEL``
+     - RW
+     - all ROMs
+     - [3:0] ROMs that a ROM run sweeps
+   * - 0x0E8 + r
+     - ``ROM_SIG[r]``
+     - RO
+     - 0
+     - Signature of ROM r from the last ROM run
+   * - 0x0EC + r
+     - ``ROM_EXP[r]``
+     - RW
+     - 0
+     - Expected signature of ROM r
+   * - 0x100 + 8r + w
+     - ``LOG_REC[r][w]``
+     - RO
+     - 0
+     - Word w of log record r, see `Fail log`_
+   * - 0x200 + 4i + w
+     - ``REPAIR_WORD[i][w]``
+     - RO
+     - 0
+     - Word w of the repair word of instance i, see `Repair words`_
+
+All other addresses are unmapped.
+
+``MODE`` fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``src``
+     - 0 built-in set, 1 one built-in algorithm, 2 microcode store, 3 ROM test
+   * - 3:2
+     - ``alg``
+     - Built-in algorithm for ``src`` = 1: 0 March C-, 1 March RAW,
+       2 checkerboard, 3 address decoder
+   * - 11
+     - ``stop_en``
+     - Stop mode. 0 selects count mode.
+   * - 15:12
+     - ``stop_n``
+     - Stop once the log holds ``stop_n + 1`` records
+   * - 16
+     - ``retest``
+     - Repair and retest
+
+``STATUS`` fields. ``done``, ``fail``, ``error``, ``err_code`` and ``aborted``
+hold their value until the next START is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``core_ready``
+     - Always 1 when the register can be read
+   * - 1
+     - ``busy``
+     - A run is in progress, from START accepted to done
+   * - 2
+     - ``done``
+     - The last run has finished
+   * - 3
+     - ``fail``
+     - The last run found a failing compare (``INST_FAIL`` not 0) or, for a
+       ROM run, a signature mismatch
+   * - 4
+     - ``error``
+     - The last run ended with an error
+   * - 5
+     - ``aborted``
+     - The last run was aborted
+   * - 6
+     - ``stopped``
+     - The run is stopped in stop mode and the hold window has drained
+   * - 11:8
+     - ``err_code``
+     - Error code of the last run
+   * - 16
+     - ``overweight``
+     - ``OVERWEIGHT`` is not 0
+   * - 17
+     - ``ra_valid``
+     - Copy of ``RA_STATUS.valid``
+   * - 18
+     - ``fuse_busy``
+     - Copy of ``FUSE_STATUS.busy``
+   * - 19
+     - ``repair_valid``
+     - Copy of ``o_repair_valid``
+
+Runs
+====
+
+Start and end
+-------------
+
+A START is accepted only while no run is busy and the fuse controller and
+the repair chain are idle. In the cycle it is accepted, ``done``, ``fail``,
+``error``, ``err_code`` and ``aborted`` clear, ``busy`` rises,
+``RUN_CYCLES`` restarts at 0, and ``INST_FAIL``, all ``FAIL_COUNT``
+registers, ``STEPS``, the fail log, the LFSR and the loop stack clear. With the repair option the verdicts return to "not
+run" and ``RA_STATUS.valid`` clears. A search still running from the previous
+run is dropped.
+
+The scheduler splits the selected instances into groups (see `Scheduler`_),
+and each group runs the whole program in turn. A group starts like a run
+does, with the program counter at its entry point, an empty loop stack,
+the LFSR at its seed and its own step count at 0. The run ends when the
+results of the last group's last slot are back. ``done`` rises and ``busy``
+falls in that cycle, ``RUN_CYCLES`` stops, and ``fail`` is set if
+``INST_FAIL`` is not 0.
+
+``RUN_CYCLES`` is the number of cycles from the cycle in which START is
+accepted to the cycle in which ``done`` rises. It keeps counting while a run
+is stopped.
+
+``o_test_mode[i]`` is high for each selected instance from the run's start
+to its end. It rises within two cycles after START is accepted, before the
+first memory access of the run, and falls within two cycles after ``done``
+rises, after the last access. While it is high the functional port of that
+instance is ignored. Unselected instances stay functional.
+
+Performance
+-----------
+
+* Inside an element one slot is issued every cycle, with no idle slot between
+  addresses.
+* Between two elements there are at most two idle slots. Each BG_BEGIN,
+  BG_END, REP_BEGIN and REP_END between them may add one more.
+* March C- on a 4,096-word instance takes at most 10N + 64 cycles of
+  ``RUN_CYCLES``. Four instances of different depths in one group take at
+  most the deepest one's time plus 64 cycles.
+* ``done`` does not wait for the repair search.
+
+Scheduler
+---------
+
+Groups are formed greedily in instance order among the selected instances.
+Starting from the lowest remaining instance, each remaining instance whose
+weight is at most the budget minus the sum so far joins the group. An
+instance whose weight alone exceeds the budget forms a group of its own when
+it is the lowest remaining instance and is skipped by all other groups. This
+repeats until no selected instance remains, and groups run in the order they
+were formed. For example, with the default build, all instances selected and
+a budget of 20, the groups are {0, 1}, {2, 3, 4, 6}, {5} and {7}, and
+``OVERWEIGHT`` is 0x20.
+
+The first group is formed while idle, within ``NUM_INST`` + 2 cycles after a
+change of ``INST_SEL`` or ``TOGGLE_BUDGET``. A START accepted before that runs
+with the new values, and the remaining formation time is added to
+``RUN_CYCLES``. The next group is formed while the current one runs.
+``OVERWEIGHT`` follows the same timing.
+
+Microcode
+=========
+
+Instructions are 48 bits. The opcode is in bits 47:44 of all classes.
+Reserved fields are ignored and should be written as 0.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Instruction
+   * - 0x0
+     - END
+   * - 0x1
+     - ELEMENT
+   * - 0x2
+     - BG_BEGIN
+   * - 0x3
+     - BG_END
+   * - 0x4
+     - REP_BEGIN
+   * - 0x5
+     - REP_END
+   * - 0x6
+     - PAUSE
+   * - 0x7 to 0xF
+     - illegal
+
+.. list-table:: ELEMENT
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43
+     - ``dir``
+     - 0 up, 1 down
+   * - 42
+     - ``order``
+     - 0 column fast, 1 row fast
+   * - 41:40
+     - ``mode``
+     - 0 linear, 1 complement, 2 2^i, 3 illegal
+   * - 39:36
+     - ``pow_bit``
+     - i of the 2^i mode
+   * - 35:33
+     - ``last_op``
+     - Number of operations minus one
+   * - 32:25
+     - ``hammer``
+     - Extra issues of each write operation
+   * - 24
+     - reserved
+     -
+   * - 23:0
+     - ``ops``
+     - Operation j in bits 3j+2:3j, ``kind`` in 3j+2:3j+1 and ``pol`` in 3j
+
+.. list-table:: Operation kinds
+   :header-rows: 1
+
+   * - ``kind``
+     - Operation
+   * - 0
+     - Write the background XOR ``pol``
+   * - 1
+     - Read and compare with the background XOR ``pol``
+   * - 2
+     - Read, result ignored
+   * - 3
+     - Idle slot, no access
+
+.. list-table:: BG_BEGIN, BG_END, REP_BEGIN, REP_END, PAUSE, END
+   :header-rows: 1
+
+   * - Instruction
+     - Bits
+     - Field
+   * - BG_BEGIN
+     - 43:36
+     - ``pat_mask``, bit p selects pattern p
+   * - BG_BEGIN
+     - 35:28
+     - ``walk_last``, last walk index of the walking patterns
+   * - REP_BEGIN
+     - 43:28
+     - ``count``, the body runs ``count`` + 1 times
+   * - PAUSE
+     - 31:0
+     - ``cycles``, the pause lasts ``cycles`` + 1 slots
+   * - BG_END, REP_END, END
+     -
+     - no fields
+
+Semantics
+---------
+
+* **Program source.** ``MODE.src`` = 2 runs the store from entry 0. ``src`` =
+  1 runs the built-in algorithm ``MODE.alg``. ``src`` = 0 runs March C-,
+  March RAW, checkerboard and address decoder in that order. ``src`` = 3 is a
+  ROM run (see `ROM test`_).
+* **Steps.** Each executed instruction counts one step, so a loop body
+  counts once per iteration. The instruction that would be number
+  ``STEP_BUDGET`` + 1 of a group is not executed and ends the run with error
+  5. ``STEPS`` is the sum over the run's groups.
+* **ELEMENT.** The element length L is, for linear mode, the largest depth in
+  the group, and otherwise 2 to the power of the largest ``aw`` in the group.
+  For address index k = 0 to L - 1 and operation j = 0 to ``last_op`` one slot
+  is issued, and a write is issued ``hammer`` + 1 times in a row. The last slot
+  at an address index carries ``advance``. The first slot of the element
+  carries ``first``. What each wrapper does with address index k is in
+  `Address sequences`_.
+* **BG_BEGIN** pushes a frame and iterates over each pattern p with
+  ``pat_mask[p]`` = 1 in ascending order and, for walking ones and walking
+  zeros, over walk index 0 to ``walk_last``. Other patterns take walk index 0
+  only. An empty ``pat_mask`` is illegal.
+* **BG_END** advances the LFSR one step. If iterations remain it jumps to the
+  instruction after BG_BEGIN with the next pattern and walk index, and
+  otherwise it pops the frame. The background then returns to the one outside
+  the loop.
+* Outside all background loops the background is solid with walk index 0 and
+  the current LFSR word.
+* **REP_BEGIN** pushes a frame. **REP_END** jumps back to the instruction after
+  REP_BEGIN while iterations remain and pops the frame otherwise.
+* The loop stack holds four frames shared by both loop kinds.
+* **PAUSE** issues ``cycles`` + 1 idle slots, a retention pause of up to 2^32
+  cycles.
+* **END** ends the group's program. In the built-in set it continues with the
+  next algorithm, and after the last one the group ends. Frames left on the
+  stack are discarded without error.
+* The LFSR is 32 bits wide, seeded with 0xACE12468 and stepped by
+  ``lfsr = (lfsr << 1) ^ (lfsr[31] ? 0x00400007 : 0)``. It changes only at
+  BG_END, so all addresses of one iteration see the same word.
+* The tag iteration counts iterations of the innermost background loop from 0,
+  modulo 256, and is 0 outside any background loop.
+
+Built-in algorithms
+-------------------
+
+March notation follows "Microprogrammed RAM BIST", section 3.2. The
+algorithm ROM holds one program of 55 entries. The tag program counter of
+a built-in run is the ROM entry. ⇑ is up, ⇓ is down and ⇕ is implemented
+as up. Elements are linear and column fast unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Algorithm
+     - Entries
+     - Elements
+     - Slots per address
+   * - March C-
+     - 0 to 6
+     - ⇕(w0) ⇑(r0,w1) ⇑(r1,w0) ⇓(r0,w1) ⇓(r1,w0) ⇕(r0), END
+     - 10
+   * - March RAW
+     - 7 to 13
+     - ⇕(w0) ⇑(r0,w0,r0,r0,w1,r1) ⇑(r1,w1,r1,r1,w0,r0)
+       ⇓(r0,w0,r0,r0,w1,r1) ⇓(r1,w1,r1,r1,w0,r0) ⇕(r0), END
+     - 26
+   * - Checkerboard
+     - 14 to 20
+     - BG_BEGIN(checkerboard) ⇑(w0) ⇑(r0) ⇑(w1) ⇑(r1) BG_END, END
+     - 4
+   * - Address decoder
+     - 21 to 54
+     - ⇑(w0), then for i = 0 to 15 ⇑2^i(r0,w1) and ⇓2^i(r1,w0), END
+     - 1, then 64 over 2^aw indices
+
+The entries in hex:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Word
+     - Entry
+     - Word
+   * - 0
+     - 0x100000000000
+     - 7
+     - 0x100000000000
+   * - 1
+     - 0x10020000000A
+     - 8
+     - 0x100A00019482
+   * - 2
+     - 0x100200000003
+     - 9
+     - 0x100A000106CB
+   * - 3
+     - 0x18020000000A
+     - 10
+     - 0x180A00019482
+   * - 4
+     - 0x180200000003
+     - 11
+     - 0x180A000106CB
+   * - 5
+     - 0x100000000002
+     - 12
+     - 0x100000000002
+   * - 6
+     - 0x000000000000
+     - 13
+     - 0x000000000000
+   * - 14
+     - 0x202000000000
+     - 21
+     - 0x100000000000
+   * - 15
+     - 0x100000000000
+     - 22 + 2i
+     - 0x12i20000000A, i as one hex digit
+   * - 16
+     - 0x100000000002
+     - 23 + 2i
+     - 0x1Ai200000003
+   * - 17
+     - 0x100000000001
+     - 54
+     - 0x000000000000
+   * - 18
+     - 0x100000000003
+     -
+     -
+   * - 19
+     - 0x300000000000
+     -
+     -
+   * - 20
+     - 0x000000000000
+     -
+     -
+
+Address sequences
+-----------------
+
+Each wrapper walks its own address space with its own field widths:
+``bank_w`` = clog2(banks) (0 for one bank), ``row_w`` = clog2(rows) (0 for one
+row), ``col_w`` = clog2(column mux), and ``aw`` = ``bank_w + row_w + col_w``.
+The wrapper's own length n is its depth in linear mode and 2^aw in the other
+modes. The sequence index s runs from 0 to n - 1 going up and from n - 1 to 0
+going down, and the wrapper's k-th address index is the k-th element of that
+list. For k >= n the slots are idle for this wrapper (no access, no compare).
+
+* **Linear, column fast:** col = s mod colmux, row = (s / colmux) mod rows,
+  bank = s / (colmux * rows). Counters cascade, so no divide is needed.
+* **Linear, row fast:** row fastest, then column, then bank.
+* **Complement:** a packed index p of aw bits, ``{bank, row, col}`` for column
+  fast and ``{bank, col, row}`` for row fast. p(s) is s/2 for even s and the
+  aw-bit complement of s/2 for odd s. Going down gives the same list reversed.
+* **2^i:** p(s) is s rotated left by i within aw bits. If i >= aw the rotation
+  is 0.
+* In complement and 2^i modes p is unpacked into fields, and a row value of at
+  least ``rows`` makes the slot idle. In all modes each in-range address is
+  visited once per element.
+
+Example for an instance of 3 rows and column mux 2 (aw = 3) in a group whose
+element length is 8. ``rRcC`` is row R, column C, and ``-`` is an idle slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - k = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - linear, column fast, up
+     - r0c0
+     - r0c1
+     - r1c0
+     - r1c1
+     - r2c0
+     - r2c1
+     - \-
+     - \-
+   * - linear, column fast, down
+     - r2c1
+     - r2c0
+     - r1c1
+     - r1c0
+     - r0c1
+     - r0c0
+     - \-
+     - \-
+   * - linear, row fast, up
+     - r0c0
+     - r1c0
+     - r2c0
+     - r0c1
+     - r1c1
+     - r2c1
+     - \-
+     - \-
+   * - complement, column fast, up
+     - r0c0
+     - \-
+     - r0c1
+     - \-
+     - r1c0
+     - r2c1
+     - r1c1
+     - r2c0
+   * - complement, column fast, down
+     - r2c0
+     - r1c1
+     - r2c1
+     - r1c0
+     - \-
+     - r0c1
+     - \-
+     - r0c0
+   * - 2^1, column fast, up
+     - r0c0
+     - r1c0
+     - r2c0
+     - \-
+     - r0c1
+     - r1c1
+     - r2c1
+     - \-
+
+Backgrounds
+-----------
+
+The data bit b (logical, b < width) written or expected at address
+(bank, row, col) is the pattern bit XOR the operation's ``pol``. The column
+parity pc is ``col_map[col][0]`` when the column mux is even and
+``bit_map[b][0] ^ col_map[col][0]`` otherwise. The physical column of bit b is
+``bit_map[b] * colmux + col_map[col]``. The row parity pr is ``row[0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Pattern
+     - Bit b
+   * - 0
+     - solid
+     - 0
+   * - 1
+     - checkerboard
+     - pr ^ pc
+   * - 2
+     - row stripes
+     - pr
+   * - 3
+     - column stripes
+     - pc
+   * - 4
+     - walking ones
+     - 1 when b equals the walk index (all 0 for a walk index of at least
+       the width)
+   * - 5
+     - walking zeros
+     - Inverse of walking ones
+   * - 6
+     - address unique
+     - Bit (b mod aw) of ``{bank, row, col}`` packed with the instance's own
+       widths, 0 when aw is 0
+   * - 7
+     - LFSR
+     - ``lfsr[b mod 32]``
+
+Slot pipeline and latencies
+===========================
+
+A slot is the command that the sequencer issues each cycle (``slot_t``, 74
+bits). It is internal, but its fields define what a wrapper does and what
+the fail tag reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 73:72
+     - ``kind``
+     - Operation kind
+   * - 71
+     - ``pol``
+     - Data polarity
+   * - 70
+     - ``first``
+     - First slot of an element, counters load
+   * - 69
+     - ``advance``
+     - Last slot at an address, counters step after it
+   * - 68
+     - ``clear``
+     - First slot of a run (kind idle). All wrappers clear their fail counters,
+       member or not.
+   * - 67
+     - ``dir``
+     - Element direction
+   * - 66
+     - ``order``
+     - Element order
+   * - 65:64
+     - ``mode``
+     - Address mode
+   * - 63:60
+     - ``pow_bit``
+     - i of the 2^i mode
+   * - 59:57
+     - ``bg.pattern``
+     - Background pattern
+   * - 56:49
+     - ``bg.walk``
+     - Walk index
+   * - 48:17
+     - ``bg.lfsr``
+     - LFSR word
+   * - 16:11
+     - ``tag.pc``
+     - Program counter of the element
+   * - 10:8
+     - ``tag.op``
+     - Operation index within the element
+   * - 7:0
+     - ``tag.iter``
+     - Background loop iteration
+
+Latencies, in ``i_clk`` cycles from the cycle t in which a slot leaves the
+sequencer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Slot at each wrapper of the group
+     - t + ``FABRIC_LAT`` (1 for up to 8 instances, 2 for up to 64)
+   * - Memory access on ``o_mem_*``
+     - t + ``FABRIC_LAT`` + 3
+   * - Fail flag and compare result at the wrapper output, for all
+       wrappers whatever their read latency
+     - t + ``FABRIC_LAT`` + 8
+   * - Fail flags and hold requests back at the sequencer
+     - t + ``FABRIC_LAT`` + 10
+   * - Group switch or done after the last slot
+     - t + ``FABRIC_LAT`` + 11 at the earliest
+
+Only members of the current group act on slots. The group changes only with
+the pipeline drained.
+
+Fail capture
+============
+
+Each wrapper sends one fail flag per slot back to the collector, which logs
+the failing reads of a slot in instance order. The log order is therefore slot
+order, then instance order. Per-instance counters in the wrappers see all
+fails without stalling. In a run without abort and without saturation,
+the sum of ``FAIL_COUNT`` equals ``LOG_TOTAL`` plus ``LOG_OVERFLOW``, and
+each fail is logged once or counted, not both.
+
+* **Count mode** (``MODE.stop_en`` = 0). Fails are logged until the log holds
+  16 records. Later fails are added to ``LOG_OVERFLOW`` and the run does not
+  wait.
+* **Stop mode** (``MODE.stop_en`` = 1). When the log holds ``stop_n`` + 1
+  records the sequencer stops issuing. Slots already issued complete and their
+  fails wait in the wrapper FIFOs. Once the hold window has drained,
+  ``STATUS.stopped`` and ``IRQ_STATUS.stopped`` are set. The host reads the
+  log and writes ``CTRL.RESUME``, which empties the log and continues issue
+  where it stopped. Nothing is replayed, so the memory state and the fail
+  sequence (``LOG_TOTAL`` records in order) equal those of a straight run.
+  Note that memories are not accessed while stopped, so retention exposure
+  grows with the stopped time, and a fault that depends on elapsed time can
+  behave differently.
+
+Fail log
+--------
+
+Record r (0 to 15) is at words 0x100 + 8r to 0x100 + 8r + 7. Records
+0 to ``LOG_COUNT`` - 1 are valid. A record that is not held reads 0. A held
+record does not change until START, RESUME or reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - Column
+   * - 0
+     - 19:4
+     - Row
+   * - 0
+     - 21:20
+     - Bank
+   * - 0
+     - 28:24
+     - Instance
+   * - 0
+     - 31
+     - Valid
+   * - 1
+     - 7:0
+     - Tag iteration
+   * - 1
+     - 10:8
+     - Tag operation index
+   * - 1
+     - 16:11
+     - Tag program counter
+   * - 1
+     - 24:17
+     - Background walk index
+   * - 1
+     - 27:25
+     - Background pattern
+   * - 2
+     - 31:0
+     - Background LFSR word
+   * - 3 to 7
+     - 31:0
+     - Failing bits 31:0, 63:32, 95:64, 127:96 and 143:128 (word 7 bits 15:0),
+       1 = mismatch
+
+Address fields are the wrapper's own coordinates (``mem_addr_t``), not the
+packed port address.
+
+Hold protocol
+-------------
+
+The cycle-level rules of stop, resume and abort between the sequencer, the
+fabric, the wrapper FIFOs, the collector and the log, including a core reset
+during a stop, are in `hold_protocol.rst <hold_protocol.rst>`_. They keep the
+rules above and in `Requests that meet`_.
+
+Redundancy analysis
+===================
+
+Each instance has its own analysis. It takes the compare result of each read
+without stalling and works in memory port coordinates. A spare row replaces
+one ``{bank, row}``, and a spare column replaces one data bit across the
+instance.
+
+* A row whose distinct faulty columns exceed the spare columns still free
+  becomes must-repair, and so does a column whose distinct faulty rows exceed
+  the spare rows still free. A promoted line takes a spare and its cells leave
+  the fault store. The column rule is applied before a cell is stored.
+* Store overflow or exhausted spares make the instance unrepairable at once.
+  After the group ends, an exhaustive search over the remaining spares finds
+  a cover or declares the instance unrepairable.
+* At the start of each pass the analysis is seeded with the repair applied
+  to its instance. Seeded spares count as used. Seeded lines are kept apart
+  from lines promoted in the current pass. Any fail on a seeded line (a read
+  of a seeded row, or a failing bit in a seeded column) makes the instance
+  unrepairable, because the spare itself is faulty. Such a line is not
+  treated as covered and does not get a second spare of the same kind.
+* The result is a verdict and a merged repair word (seeded spares plus new
+  ones). ``RA_STATUS.valid`` rises when all selected instances have their
+  verdict. Until then the verdict of an instance still searching reads "not
+  run" and its repair word reads 0.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Code
+     - Verdict
+     - Meaning
+   * - 0
+     - clean
+     - No failing compare in the pass. The repair word equals the seeded word.
+   * - 1
+     - repairable
+     - All fails are covered. The repair word is the merged word.
+   * - 2
+     - unrepairable
+     - No cover exists with the instance's spares, or a seeded spare failed
+   * - 3
+     - not run
+     - Not selected, not yet analyzed, or no retest pass
+
+An instance without spares is unrepairable on its first fail.
+
+Repair words
+------------
+
+``repair_word_t`` is 94 bits. Spare row k (0 to 3) is in bits 19k+18:19k as
+``{en, bank[1:0], row[15:0]}``. Spare column k (0 to 1) is in bits
+76+9k+8:76+9k as ``{en, bit[7:0]}``. Fields of spares that the instance does
+not have are 0.
+
+``REPAIR_WORD[i]`` holds the merged word of the latest pass of instance i in
+words 0 to 2 (bits 31:0, 63:32 and 93:64). Word 3 holds [1:0] the verdict of
+the latest pass, [6:4] the instance's spare rows and [9:8] its spare columns.
+
+Repair chain and retest
+=======================
+
+The chain links one 94-bit segment per wrapper in instance order. Commands are
+written to ``CHAIN_CTRL``, one bit at a time, and are refused while a run is
+busy, the fuse controller is busy or the chain is busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - CAPTURE
+     - Loads all segments. An instance whose latest verdict is clean or
+       repairable takes its merged repair word. Any other instance takes its
+       applied word. Refused while ``RA_STATUS.valid`` is 0.
+   * - SHIFT
+     - Rotates the whole chain once through the controller and copies the
+       segment of ``CHAIN_INST`` into ``CHAIN_WORD0`` to ``CHAIN_WORD2``.
+   * - REPLACE
+     - Rotates the chain once and replaces the segment of ``CHAIN_INST`` with
+       the window.
+   * - UPDATE
+     - Applies all segments to their wrappers' repair registers in one
+       cycle. ``o_mem_repair`` changes in that cycle for all instances.
+
+SHIFT and REPLACE take at most ``NUM_INST`` x 94 + 8 cycles. CAPTURE and
+UPDATE are done within 4 cycles. Segments are cleared by core reset. The
+applied repair registers change only at UPDATE, which the fuse load also
+uses, and are cleared only by ``i_por_n``.
+
+A START with ``MODE.retest`` = 1 runs the program (test pass), waits for the
+analysis, performs CAPTURE and UPDATE, and runs the same program again on the
+same instances (retest pass), seeded with the repair just applied. The test
+pass verdicts go to ``RA_VERDICT``, the retest pass verdicts to
+``RETEST_VERDICT``. The retest pass starts with a clear slot, so
+``INST_FAIL``, ``FAIL_COUNT``, the log and ``STATUS.fail`` describe the
+retest pass. ``done`` rises after the retest pass, and ``RA_STATUS.valid``
+refers to the retest analysis.
+
+Fuses
+=====
+
+Fuse macro port
+---------------
+
+The macro holds 256 words of 39 bits and is modeled in the testbench. Words
+read 0 when blank, and a programmed bit reads 1.
+
+* **Read.** ``o_fuse_addr`` is stable while ``o_fuse_sense`` is high for
+  ``FUSE_SENSE`` cycles. ``i_fuse_rdata`` is sampled in the last of those
+  cycles.
+* **Program.** ``o_fuse_addr`` and ``o_fuse_bit`` are stable while
+  ``o_fuse_pgm`` is high for ``FUSE_PULSE`` cycles. One bit is programmed per
+  pulse.
+* ``o_fuse_sense`` and ``o_fuse_pgm`` are never high together, and both are
+  low for at least one cycle between operations.
+
+Word code
+---------
+
+A fuse word is a Hsiao (39,32) SEC-DED codeword with data in bits 31:0
+and check bits in 38:32. Data bit j has the column H[j] below, and check bit c
+is the XOR of the data bits j whose column has bit c set. The column of check
+bit c is the single bit c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bits
+     - Columns
+   * - 0 to 7
+     - 0x07 0x0B 0x0D 0x0E 0x13 0x15 0x16 0x19
+   * - 8 to 15
+     - 0x1A 0x1C 0x23 0x25 0x26 0x29 0x2A 0x2C
+   * - 16 to 23
+     - 0x31 0x32 0x34 0x38 0x43 0x45 0x46 0x49
+   * - 24 to 31
+     - 0x4A 0x4C 0x51 0x52 0x54 0x58 0x61 0x62
+
+The syndrome is the recomputed check bits XOR the stored ones. A zero syndrome
+means no error. A syndrome equal to one column is corrected in that bit. Any
+other syndrome is uncorrectable. Two word classes are recognized on the raw
+bits before decoding:
+
+* **blank**, at most one bit set, which decodes to 0
+* **void**, at most one bit clear, a header position burnt to all ones
+
+Image format
+------------
+
+The image is a sequence of segments from word 0, one per programming session,
+followed by blank words. A segment is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - Header: [31:16] 0xC5B0, [15:8] 0, [7:0] segment length L in words
+   * - 1 + 4m
+     - Record m, word 0: [4:0] instance, other bits 0
+   * - 2 + 4m to 4 + 4m
+     - Record m, words 1 to 3: repair word bits 31:0, 63:32 and 93:64
+   * - L - 2
+     - CRC-32C of the data bits of words 0 to L - 3
+   * - L - 1
+     - Commit word 0xF3CF3CF3
+
+L is 4 x records + 3, at least 7. The CRC is CRC-32C as used by iSCSI
+(polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF), fed each data word as four bytes, bits 7:0 first. It gives
+0xE3069283 for the ASCII string "123456789". An error confined to one word is
+then a burst of at most 32 bits, which the CRC always detects.
+
+Example: one record for instance 3 with spare column 0 on bit 5 gives the raw
+words 0x56C5B00007, 0x0C00000003, 0x0000000000, 0x0000000000, 0x4F00105000,
+0x31F2445D70 and 0x05F3CF3CF3.
+
+Load
+----
+
+A load reads the whole array and walks it from word 0. At each header
+position p:
+
+1. A blank word ends the image at p. All words from p to 255 must be blank.
+2. A void word is skipped as one word.
+3. Otherwise the word must decode to a valid header (tag 0xC5B0, bits 15:8
+   zero, L at least 7 and L - 3 a multiple of 4), and p + L must not exceed
+   256.
+4. If the commit position p + L - 1 is blank, the segment was interrupted.
+   Words p + 1 to p + L - 2 are searched for a word that decodes to the commit
+   constant. If one is found the image is corrupt. Otherwise the segment is
+   skipped without decoding or CRC check, and the interrupted flag is set.
+5. Otherwise the commit word must decode to 0xF3CF3CF3, the other words of
+   the segment must decode, the CRC must match, instance numbers must be
+   below ``NUM_INST``, and no record may enable a spare the instance does not
+   have.
+6. The walk continues at p + L.
+
+Any failed check makes the image corrupt. A corrupt attempt is retried up to
+``FUSE_RETRY[3:0]`` more times. When the last attempt is corrupt, nothing is
+applied. An array of blank words only is blank, and an array of void words
+only is corrupt. Otherwise the records of good segments are applied in order,
+the last record of an instance wins, and instances without a record get the
+zero word. The words go through the chain, and the applied repair changes
+for all instances in one cycle at the end of the load.
+
+Power-on load
+~~~~~~~~~~~~~
+
+``i_por_n`` sets a load-pending flag that only it can set and only a finished
+load (whatever its result) clears. A load starts in the first cycle after core
+reset is released while the flag is set, and a core reset in mid-load restarts
+it from the beginning, so the load completes after any sequence of the two
+resets. ``o_repair_valid`` rises at the end of a load whose image is blank or
+good, and after any UPDATE. It stays low after a corrupt power-on load and is
+cleared only by ``i_por_n``.
+
+Programming
+-----------
+
+PROGRAM appends one segment. It scans the image first and writes nothing if
+the image is corrupt. The segment holds one record, in instance order, for
+every instance whose test pass or retest pass verdict of the last run is
+repairable and neither verdict is unrepairable. The record holds the latest
+merged repair word. A repair applied with UPDATE but not found by an analysis
+of the last run is not programmed.
+
+* If no instance qualifies, nothing is written and the result is "nothing to
+  do". If the segment does not fit between the image end and word 255,
+  nothing is written and the result is "no room".
+* Words are written in address order, header first and commit last. Only
+  target bits that read 0 are pulsed.
+* If the word at the append position has a set bit outside the header value,
+  it is first burnt to all ones (void) and the segment starts one word later.
+* After its pulses each word is read back. It passes when it decodes to its
+  target data with every target bit set. Bits still at 0 are pulsed again up
+  to ``FUSE_RETRY[11:8]`` more times, and only while no set bit lies outside
+  the target, apart from one stray bit that the blank word already had. A word
+  that still fails ends the command with verify failed, and the commit word is
+  not written.
+* A word that is not blank at the start is never written, except by the void
+  rule above.
+
+RECOVER burns a partial header to all ones. A partial header is a header
+position that is neither blank, void nor a valid header and is followed only
+by blank words. The loader then skips it as one void word and the next PROGRAM
+appends after it. In any other corrupt image RECOVER writes nothing.
+
+READ reads word ``FUSE_ADDR`` once into ``FUSE_RDATA`` and ``FUSE_RCHECK``.
+LOAD performs a load as at power-on.
+
+Fuse commands and status
+------------------------
+
+Commands are refused while a run or a chain operation is busy or the fuse
+controller is busy. PROGRAM is also refused while ``RA_STATUS.valid`` is 0.
+``IRQ_STATUS.fuse`` is set when a command or a power-on load ends.
+
+.. list-table:: ``FUSE_STATUS``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``busy``
+     - A load or command is running
+   * - 1
+     - ``pending``
+     - The load-pending flag
+   * - 2
+     - ``blank``
+     - The last load found a blank array
+   * - 3
+     - ``corrupt``
+     - The last load found a corrupt image
+   * - 4
+     - ``interrupted``
+     - The last load skipped at least one interrupted segment
+   * - 5
+     - ``applied``
+     - The last load applied an image
+   * - 6
+     - ``void``
+     - The last load skipped at least one void word
+   * - 11:8
+     - ``attempts``
+     - Attempts of the last load
+   * - 14:12
+     - ``result``
+     - Result of the last command: 0 none, 1 ok, 2 nothing to do, 3 no room,
+       4 verify failed, 5 image corrupt
+
+Bits 2 to 11 and ``FUSE_IMAGE`` are cleared only by ``i_por_n`` and are
+rewritten by each load. ``FUSE_IMAGE`` is also rewritten by the scan of
+PROGRAM and RECOVER. The image end is the first blank header position, or 256.
+
+ROM test
+========
+
+A START with ``MODE.src`` = 3 sweeps each ROM selected in ``ROM_SEL`` in
+parallel, reading addresses 0 to depth - 1 upwards, one per cycle, with
+``o_rom_test_mode`` high. ``INST_SEL`` and ``MODE.retest`` are not used, and
+an empty ``ROM_SEL`` ends the run with error 6. Each read word d, with the
+bits at or above the ROM width taken as 0, is folded into 32 bits,
+f = XOR of ``d[32k+31:32k]`` for k = 0 to 4.
+The MISR starts at 0xFFFFFFFF and steps by
+``m = ((m << 1) ^ (m[31] ? MISR_POLY : 0)) ^ f``. At the end ``ROM_SIG[r]`` is
+compared with ``ROM_EXP[r]``, ``ROM_STATUS`` is updated, and ``STATUS.fail``
+is set if any swept ROM differs.
+
+Interrupts and status outputs
+=============================
+
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. A set event in
+the same cycle as the clearing write wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - 0 done
+     - A run ends, whatever its outcome
+   * - 1 error
+     - A run ends with an error
+   * - 2 stopped
+     - ``STATUS.stopped`` rises
+   * - 3 fuse
+     - A fuse command or a power-on load ends
+
+``o_irq`` is high while ``IRQ_STATUS & IRQ_EN`` is not 0. It is a function of
+registers only. ``o_busy``, ``o_done``, ``o_fail`` and ``o_repair_valid``
+follow their ``STATUS`` bits.
+
+Errors
+======
+
+An error stops issue at the erroring instruction. Slots already issued
+complete, then the run ends with ``done`` = 1, ``error`` = 1 and the code.
+Remaining groups are not run. An error does not hang a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - none
+     -
+   * - 1
+     - illegal opcode
+     - Opcode 0x7 to 0xF, element mode 3, or BG_BEGIN with an empty mask
+   * - 2
+     - stack overflow
+     - A fifth nested BG_BEGIN or REP_BEGIN
+   * - 3
+     - stack underflow
+     - BG_END or REP_END with an empty stack or the other kind on top
+   * - 4
+     - program counter range
+     - Fetch at entry 64 of the store, or past the built-in program
+   * - 5
+     - step budget
+     - Instruction number ``STEP_BUDGET`` + 1 of a group
+   * - 6
+     - no instance
+     - START with ``INST_SEL`` = 0 (or ``ROM_SEL`` = 0 for a ROM run). The
+       run ends at once.
+
+When an error and an accepted ABORT fall in the same cycle, the error is
+reported and ``aborted`` stays 0.
+
+Resets in mid-operation
+=======================
+
+* **Core reset during a run**, including a retention pause or a stop. The run
+  ends at once without ``done``, the selected instances return to
+  functional mode, and registers return to reset values. Memory contents are
+  unknown to the test. Applied repair is kept.
+* **Core reset during fuse programming.** The pulse in progress ends at once.
+  The segment has no commit word, so the next load skips it. A header left
+  partial needs RECOVER before the next PROGRAM.
+* **Core reset during a chain operation.** Segments are lost, and the applied
+  repair is unchanged because only UPDATE writes it.
+* **Core reset or ``i_por_n`` during a power-on load.** The load restarts once
+  core reset is released, because the pending flag stays set.
+
+Bridge
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behavior
+     - Response seen at the next capture
+   * - Both sides reset together
+     - Request and acknowledge are both 0 after reset, so no request is
+       seen and none is performed.
+     - ``done`` = 0, ``met_reset`` = 1
+   * - Core reset alone
+     - The core side comes out with acknowledge 0 and marks itself fresh. A
+       request already high when it first looks is acknowledged without being
+       performed, because it may have been performed before the reset. Fresh
+       clears when the request is seen low.
+     - ``done`` = 1, ``met_reset`` = 1, ``error`` = 1, ``rdata`` = 0
+   * - TAP reset alone (``i_trst_n`` or Test-Logic-Reset)
+     - The TCK side drops the request and waits for acknowledge low before
+       launching again (``pending`` = 1 meanwhile). A core access already
+       begun completes once, and the core raises no acknowledge when the
+       request is already low. A running test is not disturbed.
+     - ``done`` = 0, ``met_reset`` = 1. The response of the interrupted
+       request is lost.
+   * - Core in reset at Update-DR
+     - Nothing is launched.
+     - ``done`` = 1, ``core_reset`` = 1, ``error`` = 1, ``rdata`` = 0
+
+A request is therefore performed at most once, and a request that met a reset
+says so. A host that sees ``met_reset`` reads the register again to learn
+whether a write took effect.
+
+TAP asynchronous reset
+----------------------
+
+With TCK stopped in any state, a low pulse on ``i_trst_n`` puts the controller
+in Test-Logic-Reset and the IR at IDCODE before the next TCK edge. The first
+TCK edge after release already moves the controller according to TMS, so TMS
+= 0, 1, 0, 0 after release reaches Shift-DR with IDCODE selected.
+
+Requests that meet
+==================
+
+The pairs of requests that can meet on one register or resource, with its
+outcome. "Busy" means ``STATUS.busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - TAP and APB access the same register in the same cycle
+     - Served in consecutive cycles, the one not served last first (TAP first
+       after reset). The second sees the effect of the first. Which one wins
+       a write is therefore set by the arbiter, and software must not rely on
+       it.
+   * - TAP and APB load microcode at the same time
+     - The holding registers and ``UCODE_ADDR`` are shared, so interleaved
+       loads corrupt each other. The order is free and the result undefined
+       for the store entries written.
+   * - Run-changing write while busy
+     - Refused, nothing changes, the run continues.
+   * - Other writes while busy (``IRQ_EN``, ``IRQ_STATUS``, ``CHAIN_INST``,
+       ``CHAIN_WORD*``, fuse timing registers, ``FUSE_ADDR``)
+     - Performed. None of them affects the running test.
+   * - START while busy (including stopped)
+     - Refused.
+   * - START while the fuse controller is busy (including the power-on load)
+     - Refused.
+   * - START in the cycle in which ``done`` rises
+     - Accepted, because ``busy`` reads 0 from that cycle.
+   * - START within ``NUM_INST`` + 2 cycles of an ``INST_SEL`` or
+       ``TOGGLE_BUDGET`` write
+     - Accepted. The run uses the new values and waits for the group.
+   * - ABORT while busy and not stopped
+     - Issue stops at once, slots in flight complete, pending fail records are
+       discarded, then ``done`` = 1 and ``aborted`` = 1. The next START runs
+       like the first run after reset, with the same results and
+       ``RUN_CYCLES``.
+   * - ABORT while stopped
+     - As above. Records already in the log stay readable until the next
+       START.
+   * - ABORT while idle
+     - No effect, no error.
+   * - ABORT in the cycle in which ``done`` rises
+     - No effect. The run ends normally.
+   * - ABORT and an error in the same cycle
+     - The error is reported and ``aborted`` stays 0.
+   * - RESUME when not stopped (idle, running, or still draining toward a
+       stop)
+     - Refused.
+   * - RESUME from one host while the other reads the log
+     - Served in arbiter order. Records read after RESUME are gone, so
+       software reads the log before it resumes.
+   * - Log read in the cycle a record is pushed
+     - The read sees the log before the push (old ``LOG_COUNT``, the new
+       record reads 0). Held records never change during a run.
+   * - ``FAIL_COUNT``, ``RUN_CYCLES``, ``STEPS``, ``PC`` read while busy
+     - Live values at the cycle the read is served. The order is free.
+   * - Microcode written while busy
+     - Refused. The store is unchanged.
+   * - Verdict or repair word read while the search runs
+     - Not yet finished instances read "not run" and repair word 0.
+   * - START while the previous run's search still runs
+     - Accepted. The old search is dropped.
+   * - Fuse command while busy, or START while a fuse command runs
+     - Refused.
+   * - Power-on load during a run
+     - Cannot happen. The load starts only as core reset ends, and a run
+       cannot start while the load runs.
+   * - Chain command while busy, while the fuse controller is busy, or while
+       the chain is busy
+     - Refused.
+   * - PROGRAM or CAPTURE while ``RA_STATUS.valid`` is 0
+     - Refused.
+   * - LOAD while the search of the last run still runs
+     - Performed. The search result is not affected.
+   * - ``IRQ_STATUS`` clear in the same cycle as a set event
+     - The bit stays set.
+   * - APB transfer when core reset falls on it
+     - Held with ``o_pready`` low and performed after the reset.
+   * - Access in the first cycle after ``i_rst_n`` ends
+     - Served normally against reset values. A TAP request that was already
+       high gets ``met_reset`` and is not performed. Applied repair is
+       unchanged.
+   * - Access in the first cycle after ``i_por_n`` ends
+     - As for ``i_rst_n``. The power-on load starts in that cycle, so
+       ``STATUS.fuse_busy`` reads 1 and START, chain and fuse commands are
+       refused until it ends.
+   * - Access in the first TCK cycle after ``i_trst_n`` ends
+     - The controller is in Test-Logic-Reset with IDCODE selected and follows
+       TMS from the first edge. The first REGACC capture shows ``done`` = 0,
+       ``met_reset`` = 1. A REGACC launch is performed normally once no
+       acknowledge is outstanding.
