@@ -664,8 +664,11 @@ refused reads. ``o_pslverr`` is high for a refused access and for a write
 with ``i_pstrb`` other than 0xF (nothing is written). A transfer waits at most
 two cycles in the access phase while the core is out of reset, because the
 arbiter makes it lose to the TAP at most once. A transfer that is in progress
-when core reset is asserted is held with ``o_pready`` low and is performed
-after the reset ends, against reset values.
+when core reset is asserted is held with ``o_pready`` low. It completes after
+the reset ends with ``o_pslverr`` high and is not performed, because the reset
+may have met it after the register had already taken it. This includes a
+transfer whose setup phase fell inside the reset. No master is granted while
+the core is in reset.
 
 TAP
 ---
@@ -891,7 +894,7 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``PC``
      - RO
      - 0
-     - [5:0] program counter, [9:8] loop stack depth
+     - [5:0] program counter, [10:8] loop stack depth (0 to 4)
    * - 0x011
      - ``STEPS``
      - RO
@@ -2248,11 +2251,15 @@ outcome. "Busy" means ``STATUS.busy``.
    * - ``IRQ_STATUS`` clear in the same cycle as a set event
      - The bit stays set.
    * - APB transfer when core reset falls on it
-     - Held with ``o_pready`` low and performed after the reset.
+     - Held with ``o_pready`` low, then completed with ``o_pslverr`` and not
+       performed.
    * - Access in the first cycle after ``i_rst_n`` ends
-     - Served normally against reset values. A TAP request that was already
-       high gets ``met_reset`` and is not performed. Applied repair is
-       unchanged.
+     - The reset synchronizer holds the core in reset for two more cycles.
+       An APB transfer whose access phase is open in those cycles waits with
+       ``o_pready`` low and then completes with ``o_pslverr``, not performed.
+       A transfer that starts once the core is out of reset is served against
+       reset values. A TAP request that was already high gets ``met_reset``
+       and is not performed. Applied repair is unchanged.
    * - Access in the first cycle after ``i_por_n`` ends
      - As for ``i_rst_n``. The power-on load starts in that cycle, so
        ``STATUS.fuse_busy`` reads 1 and START, chain and fuse commands are

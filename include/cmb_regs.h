@@ -215,7 +215,7 @@
 /* PC */
 #define CMB_PC_PC_MASK            0x0000003Fu
 #define CMB_PC_DEPTH_SHIFT        8u
-#define CMB_PC_DEPTH_MASK         (0x3u << CMB_PC_DEPTH_SHIFT)
+#define CMB_PC_DEPTH_MASK         (0x7u << CMB_PC_DEPTH_SHIFT)
 
 /* MICROCODE */
 #define CMB_UCODE_DEPTH           64u

@@ -1,6 +1,9 @@
 // Shared types, encodings and register map of the memory BIST block.
 package cmb_pkg;
 
+  // Every unit and build reads only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // LIMITS
   localparam int unsigned MAX_INST = 32;
   localparam int unsigned INST_W = 5;
@@ -405,5 +408,7 @@ package cmb_pkg;
   localparam int unsigned WRAP_CMP_LAT = 2;    // compare 1, compare 2
   localparam int unsigned WRAP_FLAG_LAT = WRAP_FRONT_LAT + MAX_READ_LAT + WRAP_CMP_LAT;
   localparam int unsigned RETURN_LAT = 2;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,6 +1,9 @@
 // Instance table of the default build.
 package cmb_cfg_pkg;
 
+  // Every unit and build reads only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   import cmb_pkg::*;
 
   // BUILD OPTIONS
@@ -50,5 +53,7 @@ package cmb_cfg_pkg;
 
   // ROM INSTANCES
   localparam rom_cfg_t ROM[NUM_ROM] = '{'{depth: 1024, width: 32, read_lat: 1}};
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,6 +1,9 @@
 // Instance table of the lean build, with every option left out.
 package cmb_cfg_pkg;
 
+  // Every unit and build reads only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   import cmb_pkg::*;
 
   // BUILD OPTIONS
@@ -26,5 +29,7 @@ package cmb_cfg_pkg;
   };
 
   localparam rom_cfg_t ROM[NUM_ROM] = '{'{depth: 256, width: 16, read_lat: 1}};
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

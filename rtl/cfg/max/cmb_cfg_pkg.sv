@@ -1,6 +1,9 @@
 // Instance table of the max build, 32 instances up to 64K x 144.
 package cmb_cfg_pkg;
 
+  // Every unit and build reads only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   import cmb_pkg::*;
 
   // BUILD OPTIONS
@@ -119,5 +122,7 @@ package cmb_cfg_pkg;
     '{depth: 256, width: 16, read_lat: 3},
     '{depth: 65536, width: 144, read_lat: 3}
   };
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

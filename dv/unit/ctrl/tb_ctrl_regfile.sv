@@ -1,0 +1,744 @@
+// Unit testbench for the register file and the APB slave.
+module tb_ctrl_regfile;
+  import cmb_pkg::*;
+
+  localparam int unsigned N = cmb_cfg_pkg::NUM_INST;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // SEQUENCER AND UNIT STATUS
+  logic                                         seq_busy = 1'b0;
+  logic                                         done_pulse = 1'b0;
+  err_code_e                                    err_code = ERR_NONE;
+  logic                                         aborted = 1'b0;
+  logic                                         stopped = 1'b0;
+  logic        [      PC_W-1:0]                 pc = '0;
+  logic        [           2:0]                 stack_depth = '0;
+  logic        [    STEP_W-1:0]                 steps = '0;
+  logic        [         N-1:0]                 group = '0;
+  logic        [         N-1:0]                 overweight = '0;
+  logic        [         N-1:0]                 fail_vec = '0;
+  logic        [         N-1:0][FAIL_CNT_W-1:0] fail_count = '0;
+
+  // DUT 1, both master ports driven directly
+  logic                                         t_req = 1'b0;
+  logic                                         t_write = 1'b0;
+  logic        [REG_ADDR_W-1:0]                 t_addr = '0;
+  logic        [REG_DATA_W-1:0]                 t_wdata = '0;
+  logic                                         t_gnt;
+  logic                                         t_ack;
+  logic        [REG_DATA_W-1:0]                 t_rdata;
+  logic                                         t_err;
+  logic                                         a_req = 1'b0;
+  logic                                         a_write = 1'b0;
+  logic        [REG_ADDR_W-1:0]                 a_addr = '0;
+  logic        [REG_DATA_W-1:0]                 a_wdata = '0;
+  logic                                         a_gnt;
+  logic                                         a_ack;
+  logic        [REG_DATA_W-1:0]                 a_rdata;
+  logic                                         a_err;
+
+  logic                                         start;
+  logic                                         abort;
+  logic                                         resume;
+  mode_reg_t                                    mode;
+  logic        [    STEP_W-1:0]                 step_budget;
+  logic                                         ucode_we;
+  logic        [      PC_W-1:0]                 ucode_addr;
+  logic        [   INSTR_W-1:0]                 ucode_wdata;
+  logic        [          17:0]                 byte_mask;
+  logic        [         N-1:0]                 inst_sel;
+  logic        [  BUDGET_W-1:0]                 toggle_budget;
+  logic                                         irq;
+  status_reg_t                                  status;
+
+  cmb_regfile u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tap_req      (t_req),
+      .i_tap_write    (t_write),
+      .i_tap_addr     (t_addr),
+      .i_tap_wdata    (t_wdata),
+      .o_tap_gnt      (t_gnt),
+      .o_tap_ack      (t_ack),
+      .o_tap_rdata    (t_rdata),
+      .o_tap_err      (t_err),
+      .i_apb_req      (a_req),
+      .i_apb_write    (a_write),
+      .i_apb_addr     (a_addr),
+      .i_apb_wdata    (a_wdata),
+      .o_apb_gnt      (a_gnt),
+      .o_apb_ack      (a_ack),
+      .o_apb_rdata    (a_rdata),
+      .o_apb_err      (a_err),
+      .o_start        (start),
+      .o_abort        (abort),
+      .o_resume       (resume),
+      .o_mode         (mode),
+      .o_step_budget  (step_budget),
+      .o_ucode_we     (ucode_we),
+      .o_ucode_addr   (ucode_addr),
+      .o_ucode_wdata  (ucode_wdata),
+      .o_byte_mask    (byte_mask),
+      .o_inst_sel     (inst_sel),
+      .o_toggle_budget(toggle_budget),
+      .i_busy         (seq_busy),
+      .i_done_pulse   (done_pulse),
+      .i_err_code     (err_code),
+      .i_aborted      (aborted),
+      .i_stopped      (stopped),
+      .i_pc           (pc),
+      .i_stack_depth  (stack_depth),
+      .i_steps        (steps),
+      .i_group        (group),
+      .i_overweight   (overweight),
+      .i_fail_vec     (fail_vec),
+      .i_fail_count   (fail_count),
+      .o_irq          (irq),
+      .o_status       (status)
+  );
+
+  // DUT 2, APB slave in front of a second register file
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [          11:0] paddr = '0;
+  logic [          31:0] pwdata = '0;
+  logic [           3:0] pstrb = 4'hF;
+  logic [          31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  p_req;
+  logic                  p_write;
+  logic [REG_ADDR_W-1:0] p_addr;
+  logic [REG_DATA_W-1:0] p_wdata;
+  logic                  p_gnt;
+  logic                  p_ack;
+  logic [REG_DATA_W-1:0] p_rdata;
+  logic                  p_err;
+  logic [         N-1:0] p_inst_sel;
+
+  cmb_apb_slave u_apb (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_psel     (psel),
+      .i_penable  (penable),
+      .i_pwrite   (pwrite),
+      .i_paddr    (paddr),
+      .i_pwdata   (pwdata),
+      .i_pstrb    (pstrb),
+      .i_pprot    (3'b000),
+      .o_prdata   (prdata),
+      .o_pready   (pready),
+      .o_pslverr  (pslverr),
+      .o_req      (p_req),
+      .o_req_write(p_write),
+      .o_req_addr (p_addr),
+      .o_req_wdata(p_wdata),
+      .i_gnt      (p_gnt),
+      .i_ack      (p_ack),
+      .i_ack_rdata(p_rdata),
+      .i_ack_err  (p_err)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cmb_regfile u_dut_apb (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tap_req      (1'b0),
+      .i_tap_write    (1'b0),
+      .i_tap_addr     ('0),
+      .i_tap_wdata    ('0),
+      .o_tap_gnt      (),
+      .o_tap_ack      (),
+      .o_tap_rdata    (),
+      .o_tap_err      (),
+      .i_apb_req      (p_req),
+      .i_apb_write    (p_write),
+      .i_apb_addr     (p_addr),
+      .i_apb_wdata    (p_wdata),
+      .o_apb_gnt      (p_gnt),
+      .o_apb_ack      (p_ack),
+      .o_apb_rdata    (p_rdata),
+      .o_apb_err      (p_err),
+      .o_start        (),
+      .o_abort        (),
+      .o_resume       (),
+      .o_mode         (),
+      .o_step_budget  (),
+      .o_ucode_we     (),
+      .o_ucode_addr   (),
+      .o_ucode_wdata  (),
+      .o_byte_mask    (),
+      .o_inst_sel     (p_inst_sel),
+      .o_toggle_budget(),
+      .i_busy         (1'b0),
+      .i_done_pulse   (1'b0),
+      .i_err_code     (ERR_NONE),
+      .i_aborted      (1'b0),
+      .i_stopped      (1'b0),
+      .i_pc           ('0),
+      .i_stack_depth  ('0),
+      .i_steps        ('0),
+      .i_group        ('0),
+      .i_overweight   ('0),
+      .i_fail_vec     ('0),
+      .i_fail_count   ('0),
+      .o_irq          (),
+      .o_status       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // CASE BOOKKEEPING
+  int    n_pass = 0;
+  int    n_fail = 0;
+  bit    case_ok;
+  string case_name;
+
+  task automatic begin_case(input string name);
+    case_name = name;
+    case_ok   = 1'b1;
+  endtask
+
+  task automatic check(input bit cond, input string what);
+    if (!cond) begin
+      case_ok = 1'b0;
+      $display("FAIL %s: %s", case_name, what);
+    end
+  endtask
+
+  task automatic end_case();
+    if (case_ok) n_pass++;
+    else n_fail++;
+    $display("%s %s", case_ok ? "PASS" : "FAIL", case_name);
+  endtask
+
+  // MASTER TASKS
+  // Inputs change after the falling edge, comb outputs are read 1 ns later.
+  task automatic tap_xfer(input bit is_write, input logic [REG_ADDR_W-1:0] addr,
+                          input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    t_req   = 1'b1;
+    t_write = is_write;
+    t_addr  = addr;
+    t_wdata = wdata;
+    #1;
+    while (!t_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    t_req = 1'b0;
+    #1;
+    check(t_ack, "tap ack one cycle after grant");
+    rdata = t_rdata;
+    err   = t_err;
+  endtask
+
+  task automatic rd(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] rdata, output bit err);
+    tap_xfer(1'b0, addr, '0, rdata, err);
+  endtask
+
+  task automatic wr(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] wdata, output bit err);
+    logic [31:0] unused_rdata;
+    tap_xfer(1'b1, addr, wdata, unused_rdata, err);
+  endtask
+
+  task automatic expect_read(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
+                             input string what);
+    logic [31:0] rdata;
+    bit err;
+    rd(addr, rdata, err);
+    check(!err && rdata == value, $sformatf(
+          "%s read 0x%08x err %0d, expected 0x%08x", what, rdata, err, value));
+  endtask
+
+  task automatic expect_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
+                              input bit exp_err, input string what);
+    bit err;
+    wr(addr, value, err);
+    check(err == exp_err, $sformatf("%s write err %0d, expected %0d", what, err, exp_err));
+  endtask
+
+  task automatic apb_xfer(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = is_write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready && waits < 50) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    check(pready, "apb transfer completes");
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Sequencer stand-in, done after a fixed number of cycles
+  int start_seen = 0;
+  int abort_seen = 0;
+  int resume_seen = 0;
+
+  always @(posedge clk) begin
+    if (start) start_seen++;
+    if (abort) abort_seen++;
+    if (resume) resume_seen++;
+  end
+
+  task automatic finish_run(input err_code_e code, input bit was_aborted);
+    @(negedge clk);
+    done_pulse = 1'b1;
+    err_code   = code;
+    aborted    = was_aborted;
+    @(negedge clk);
+    done_pulse = 1'b0;
+    seq_busy   = 1'b0;
+  endtask
+
+  // Grant cycle of the last START, counted independently of the design
+  int cycle = 0;
+  always @(posedge clk) cycle++;
+
+  // TESTS
+  logic [31:0] value;
+  bit          err;
+  int          grant_cycle;
+  int          done_cycle;
+
+  initial begin
+    do_reset();
+
+    begin_case("reset values");
+    expect_read(REG_ID, 32'h434D_4201, "ID");
+    expect_read(REG_BUILD, {
+                12'd0,
+                cmb_cfg_pkg::HAS_APB,
+                cmb_cfg_pkg::HAS_ROM,
+                cmb_cfg_pkg::HAS_DIAG,
+                cmb_cfg_pkg::HAS_REPAIR,
+                5'd0,
+                3'(cmb_cfg_pkg::NUM_ROM),
+                2'd0,
+                6'(N)
+                }, "BUILD");
+    expect_read(REG_MODE, 32'h0, "MODE");
+    expect_read(REG_STATUS, 32'h1, "STATUS");
+    expect_read(REG_INST_SEL, 32'((64'd1 << N) - 1), "INST_SEL");
+    expect_read(REG_TOGGLE_BUDGET, 32'hFFFF, "TOGGLE_BUDGET");
+    expect_read(REG_STEP_BUDGET, 32'h0010_0000, "STEP_BUDGET");
+    expect_read(REG_CTRL, 32'h0, "CTRL");
+    expect_read(REG_IRQ_EN, 32'h0, "IRQ_EN");
+    expect_read(REG_BYTE_MASK, 32'h3_FFFF, "BYTE_MASK");
+    end_case();
+
+    begin_case("read-write registers");
+    expect_write(REG_MODE, 32'hFFFF_FFFF, 1'b0, "MODE");
+    expect_read(REG_MODE, 32'h0001_F80F, "MODE reserved bits read zero");
+    expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
+    expect_write(REG_TOGGLE_BUDGET, 32'h1234_0040, 1'b0, "TOGGLE_BUDGET");
+    expect_read(REG_TOGGLE_BUDGET, 32'h0040, "TOGGLE_BUDGET");
+    check(toggle_budget == 16'h0040, "budget output");
+    expect_write(REG_STEP_BUDGET, 32'hDEAD_BEEF, 1'b0, "STEP_BUDGET");
+    expect_read(REG_STEP_BUDGET, 32'hDEAD_BEEF, "STEP_BUDGET");
+    expect_write(REG_BYTE_MASK, 32'hFFF3_0005, 1'b0, "BYTE_MASK");
+    expect_read(REG_BYTE_MASK, 32'h3_0005, "BYTE_MASK");
+    check(byte_mask == 18'h3_0005, "byte mask output");
+    expect_write(REG_INST_SEL, 32'h5, 1'b0, "INST_SEL");
+    check(inst_sel == N'(5), "inst_sel output");
+    end_case();
+
+    begin_case("read-only and unmapped addresses");
+    expect_write(REG_ID, 32'h0, 1'b1, "ID");
+    expect_write(REG_STATUS, 32'h0, 1'b1, "STATUS");
+    expect_write(REG_RUN_CYCLES, 32'h0, 1'b1, "RUN_CYCLES");
+    expect_write(REG_FAIL_COUNT, 32'h0, 1'b1, "FAIL_COUNT");
+    expect_read(REG_ID, 32'h434D_4201, "ID after refused write");
+    pc = 6'd45;
+    stack_depth = 3'd4;
+    expect_read(REG_PC, 32'h0000_042D, "PC and stack depth");
+    stack_depth = 3'd0;
+    for (int i = 0; i < N; i++) fail_count[i] = FAIL_CNT_W'(16'h1000 + i * 7);
+    for (int i = 0; i < N; i++) begin
+      expect_read(REG_FAIL_COUNT + 10'(i), 32'(16'h1000 + i * 7), "FAIL_COUNT");
+    end
+    begin
+      automatic
+      logic [REG_ADDR_W-1:0]
+      holes[$] = '{10'h014, 10'h01F, 10'h040, 10'h060, 10'h0C0, 10'h0E0, 10'h100, 10'h200, 10'h3FF};
+      if (N < 32) holes.push_back(REG_FAIL_COUNT + 10'(N));
+      foreach (holes[k]) begin
+        rd(holes[k], value, err);
+        check(err && value == 0, $sformatf("read 0x%03x unmapped", holes[k]));
+        wr(holes[k], 32'h1, err);
+        check(err, $sformatf("write 0x%03x unmapped", holes[k]));
+      end
+    end
+    end_case();
+
+    begin_case("arbitration, both masters in one cycle");
+    begin
+      automatic string order = "";
+      automatic int    both = 0;
+      @(negedge clk);
+      t_req   = 1'b1;
+      t_write = 1'b0;
+      t_addr  = REG_ID;
+      a_req   = 1'b1;
+      a_write = 1'b0;
+      a_addr  = REG_TOGGLE_BUDGET;
+      for (int k = 0; k < 12; k++) begin
+        #1;
+        check(t_gnt ^ a_gnt, "exactly one grant while both request");
+        order = {order, t_gnt ? "T" : "A"};
+        @(negedge clk);
+        #1;
+        if (k > 0) begin
+          check(t_ack == (order[k] == "T") && a_ack == (order[k] == "A"),
+                "ack goes to the granted master");
+        end
+      end
+      t_req = 1'b0;
+      a_req = 1'b0;
+      // After the earlier single-master TAP traffic, APB was not served last
+      // only if it won last; the sequence must strictly alternate.
+      for (int k = 1; k < 12; k++) if (order[k] == order[k-1]) both++;
+      check(both == 0, $sformatf("grants alternate, order %s", order));
+      check(order[0] == "A", $sformatf("the master not served last wins first, order %s", order));
+    end
+    end_case();
+
+    begin_case("arbitration after reset, TAP first");
+    do_reset();
+    @(negedge clk);
+    t_req  = 1'b1;
+    t_addr = REG_ID;
+    a_req  = 1'b1;
+    a_addr = REG_ID;
+    #1;
+    check(t_gnt && !a_gnt, "TAP wins the first contended cycle after reset");
+    @(negedge clk);
+    #1;
+    check(a_gnt && !t_gnt, "APB wins the next");
+    @(negedge clk);
+    t_req = 1'b0;
+    a_req = 1'b0;
+    end_case();
+
+    begin_case("no starvation under continuous APB traffic");
+    begin
+      automatic int wait_cycles = 0;
+      @(negedge clk);
+      a_req  = 1'b1;
+      a_addr = REG_ID;
+      repeat (3) @(negedge clk);
+      t_req  = 1'b1;
+      t_addr = REG_ID;
+      #1;
+      while (!t_gnt && wait_cycles < 10) begin
+        @(negedge clk);
+        #1;
+        wait_cycles++;
+      end
+      check(t_gnt && wait_cycles <= 1, $sformatf("TAP waited %0d cycles", wait_cycles));
+      @(negedge clk);
+      t_req = 1'b0;
+      a_req = 1'b0;
+    end
+    end_case();
+
+    begin_case("same register written by both masters in one cycle");
+    @(negedge clk);
+    t_req   = 1'b1;
+    t_write = 1'b1;
+    t_addr  = REG_STEP_BUDGET;
+    t_wdata = 32'h1111;
+    a_req   = 1'b1;
+    a_write = 1'b1;
+    a_addr  = REG_STEP_BUDGET;
+    a_wdata = 32'h2222;
+    #1;
+    begin
+      automatic bit tap_first = t_gnt;
+      @(negedge clk);
+      if (tap_first) t_req = 1'b0;
+      else a_req = 1'b0;
+      #1;
+      check(t_gnt || a_gnt, "second writer granted next cycle");
+      @(negedge clk);
+      t_req   = 1'b0;
+      a_req   = 1'b0;
+      t_write = 1'b0;
+      a_write = 1'b0;
+      expect_read(REG_STEP_BUDGET, tap_first ? 32'h2222 : 32'h1111, "later grant wins");
+    end
+    end_case();
+
+    begin_case("UCODE write stream");
+    begin
+      logic [PC_W-1:0] got_addr[$];
+      logic [INSTR_W-1:0] got_data[$];
+      logic [INSTR_W-1:0] exp_data[$];
+      fork
+        begin
+          forever begin
+            @(posedge clk);
+            if (ucode_we) begin
+              got_addr.push_back(ucode_addr);
+              got_data.push_back(ucode_wdata);
+            end
+          end
+        end
+      join_none
+      expect_write(REG_UCODE_ADDR, 32'd62, 1'b0, "UCODE_ADDR");
+      for (int k = 0; k < 4; k++) begin
+        automatic logic [31:0] lo = 32'hA5A5_0000 + 32'(k);
+        automatic logic [31:0] hi = 32'hFFFF_1230 + 32'(k);
+        expect_write(REG_UCODE_LO, lo, 1'b0, "UCODE_LO");
+        expect_write(REG_UCODE_HI, hi, 1'b0, "UCODE_HI");
+        exp_data.push_back({hi[15:0], lo});
+      end
+      repeat (2) @(negedge clk);
+      disable fork;
+      check(got_addr.size() == 4, $sformatf("%0d entries written", got_addr.size()));
+      for (int k = 0; k < got_addr.size() && k < 4; k++) begin
+        check(got_addr[k] == PC_W'(62 + k), $sformatf("entry %0d address %0d", k, got_addr[k]));
+        check(got_data[k] == exp_data[k], $sformatf("entry %0d data %012x", k, got_data[k]));
+      end
+      expect_read(REG_UCODE_ADDR, 32'd2, "address wraps 63 to 0");
+      expect_read(REG_UCODE_LO, 32'hA5A5_0003, "LO holding register");
+      expect_read(REG_UCODE_HI, 32'h1233, "HI holding register");
+    end
+    end_case();
+
+    begin_case("run, refused writes while busy");
+    expect_write(REG_INST_SEL, 32'hFF, 1'b0, "INST_SEL");
+    expect_write(REG_STEP_BUDGET, 32'h2222, 1'b0, "STEP_BUDGET");
+    expect_write(REG_BYTE_MASK, 32'h3_0005, 1'b0, "BYTE_MASK");
+    expect_write(REG_IRQ_EN, 32'h3, 1'b0, "IRQ_EN");
+    start_seen = 0;
+    fork
+      begin
+        wr(REG_CTRL, 32'h1, err);
+      end
+      begin
+        @(negedge clk);
+        #1;
+        while (!t_gnt) begin
+          @(negedge clk);
+          #1;
+        end
+        grant_cycle = cycle;
+      end
+    join
+    check(!err, "START accepted while idle");
+    @(negedge clk);
+    seq_busy = 1'b1;
+    check(start_seen == 1, "one start pulse");
+    expect_read(REG_STATUS, 32'h3, "STATUS busy");
+    expect_write(REG_MODE, 32'h2, 1'b1, "MODE");
+    expect_write(REG_INST_SEL, 32'h1, 1'b1, "INST_SEL");
+    expect_write(REG_TOGGLE_BUDGET, 32'h1, 1'b1, "TOGGLE_BUDGET");
+    expect_write(REG_STEP_BUDGET, 32'h1, 1'b1, "STEP_BUDGET");
+    expect_write(REG_UCODE_ADDR, 32'h1, 1'b1, "UCODE_ADDR");
+    expect_write(REG_UCODE_LO, 32'h1, 1'b1, "UCODE_LO");
+    expect_write(REG_UCODE_HI, 32'h1, 1'b1, "UCODE_HI");
+    expect_write(REG_BYTE_MASK, 32'h1, 1'b1, "BYTE_MASK");
+    expect_write(REG_CTRL, 32'h1, 1'b1, "CTRL.START");
+    expect_write(REG_CTRL, 32'h4, 1'b1, "CTRL.RESUME not stopped");
+    expect_write(REG_IRQ_EN, 32'h7, 1'b0, "IRQ_EN while busy");
+    expect_read(REG_MODE, 32'h0, "MODE unchanged");
+    expect_read(REG_INST_SEL, 32'hFF >> (8 - (N < 8 ? N : 8)), "INST_SEL unchanged");
+    expect_read(REG_STEP_BUDGET, 32'h2222, "STEP_BUDGET unchanged");
+    expect_read(REG_UCODE_ADDR, 32'd2, "UCODE_ADDR unchanged");
+    expect_read(REG_BYTE_MASK, 32'h3_0005, "BYTE_MASK unchanged");
+    check(start_seen == 1, "refused START makes no pulse");
+    // fails during the run
+    @(negedge clk);
+    fail_vec = N'(5);
+    @(negedge clk);
+    fail_vec = '0;
+    repeat (3) @(negedge clk);
+    fail_vec = N'(2);
+    steps = 32'd77;
+    @(negedge clk);
+    fail_vec   = '0;
+    done_cycle = cycle;
+    @(negedge clk);
+    done_pulse = 1'b1;
+    err_code   = ERR_STEP_BUDGET;
+    done_cycle = cycle;
+    @(negedge clk);
+    done_pulse = 1'b0;
+    seq_busy   = 1'b0;
+    err_code   = ERR_NONE;
+    expect_read(REG_STATUS, 32'h0000_051D, "STATUS done fail error code 5");
+    expect_read(REG_INST_FAIL, 32'h7, "INST_FAIL");
+    expect_read(REG_RUN_CYCLES, 32'(done_cycle - grant_cycle), "RUN_CYCLES");
+    expect_read(REG_STEPS, 32'd77, "STEPS");
+    expect_read(REG_IRQ_STATUS, 32'h3, "IRQ_STATUS done and error");
+    check(irq, "irq raised");
+    end_case();
+
+    begin_case("IRQ_STATUS write one to clear");
+    expect_write(REG_IRQ_STATUS, 32'h2, 1'b0, "clear error bit");
+    expect_read(REG_IRQ_STATUS, 32'h1, "done bit kept");
+    check(irq, "irq still raised by done");
+    expect_write(REG_IRQ_EN, 32'h2, 1'b0, "mask done");
+    @(negedge clk);
+    check(!irq, "irq masked");
+    expect_write(REG_IRQ_STATUS, 32'hF, 1'b0, "clear all");
+    expect_read(REG_IRQ_STATUS, 32'h0, "all clear");
+    stopped = 1'b1;
+    @(negedge clk);
+    stopped = 1'b0;
+    expect_read(REG_IRQ_STATUS, 32'h4, "stopped edge sets bit 2");
+    expect_write(REG_IRQ_STATUS, 32'h4, 1'b0, "clear stopped");
+    end_case();
+
+    begin_case("next START clears sticky status, ABORT and RESUME");
+    abort_seen  = 0;
+    resume_seen = 0;
+    expect_write(REG_CTRL, 32'h2, 1'b0, "ABORT while idle is a no-op");
+    @(negedge clk);
+    check(abort_seen == 0, "no abort pulse while idle");
+    expect_write(REG_CTRL, 32'h1, 1'b0, "START");
+    seq_busy = 1'b1;
+    expect_read(REG_STATUS, 32'h3, "sticky bits cleared");
+    expect_read(REG_INST_FAIL, 32'h0, "INST_FAIL cleared");
+    stopped = 1'b1;
+    expect_write(REG_CTRL, 32'h4, 1'b0, "RESUME while stopped");
+    @(negedge clk);
+    check(resume_seen == 1, "resume pulse");
+    stopped = 1'b0;
+    expect_write(REG_CTRL, 32'h2, 1'b0, "ABORT while busy");
+    @(negedge clk);
+    check(abort_seen == 1, "abort pulse");
+    finish_run(ERR_NONE, 1'b1);
+    expect_read(REG_STATUS, 32'h25, "done and aborted");
+    end_case();
+
+    begin_case("APB read, write, strobe and unmapped errors");
+    apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
+    check(!err && value == 32'h434D_4201, $sformatf("APB ID read 0x%08x", value));
+    apb_xfer(1'b1, 12'h014, 32'h3, 4'hF, value, err);
+    check(!err, "APB INST_SEL write");
+    check(p_inst_sel == N'(3), "INST_SEL written over APB");
+    apb_xfer(1'b1, 12'h014, 32'h1, 4'h7, value, err);
+    check(err, "PSTRB 0x7 gives PSLVERR");
+    check(p_inst_sel == N'(3), "partial strobe writes nothing");
+    apb_xfer(1'b0, 12'h016, '0, 4'h0, value, err);
+    check(!err && value == 32'h3, "byte offset ignored, strobe ignored on reads");
+    apb_xfer(1'b0, 12'h050, '0, 4'hF, value, err);
+    check(err, "APB unmapped read");
+    end_case();
+
+    begin_case("APB, reset in the access phase and access right after reset");
+    begin
+      automatic int ready_in_reset = 0;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = 12'h014;
+      pwdata = 32'h6;
+      pstrb = 4'hF;
+      rst_n = 1'b0;
+      @(negedge clk);
+      penable = 1'b1;
+      repeat (3) begin
+        #1;
+        if (pready) ready_in_reset++;
+        @(negedge clk);
+      end
+      check(ready_in_reset == 0, "PREADY low while in reset");
+      rst_n = 1'b1;
+      #1;
+      while (!pready) begin
+        @(negedge clk);
+        #1;
+      end
+      check(pslverr, "transfer that met the reset ends with PSLVERR");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check(p_inst_sel == '1, "nothing written by the transfer that met the reset");
+      // access in the first cycle after a reset ends
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = 12'h014;
+      pwdata = 32'h2;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      while (!pready) begin
+        @(negedge clk);
+        #1;
+      end
+      check(!pslverr, "first access after reset completes");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check(p_inst_sel == N'(2), "first access after reset writes");
+    end
+    end_case();
+
+    begin_case("register access in the first cycle after reset");
+    @(negedge clk);
+    rst_n   = 1'b0;
+    t_req   = 1'b1;
+    t_write = 1'b1;
+    t_addr  = REG_TOGGLE_BUDGET;
+    t_wdata = 32'h77;
+    #1;
+    check(!t_gnt, "no grant in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check(t_gnt, "grant in the first cycle after reset");
+    @(negedge clk);
+    t_req   = 1'b0;
+    t_write = 1'b0;
+    #1;
+    check(t_ack && !t_err, "ack after reset");
+    expect_read(REG_TOGGLE_BUDGET, 32'h77, "written");
+    end_case();
+
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+    $finish;
+  end
+
+endmodule
