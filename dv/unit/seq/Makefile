@@ -1,0 +1,35 @@
+# Sequencer unit testbench, one binary per build
+
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/seq
+VERILATOR ?= verilator
+BUILDS    ?= default max
+
+RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl/prim/cmb_ram_sp.sv \
+      $(addprefix $(ROOT)/rtl/core/,cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv \
+        cmb_sequencer.sv)
+
+VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2
+
+.PHONY: test build clean
+.SECONDARY:
+
+test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(BUILDS)))
+	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+
+build: $(addprefix $(BUILD_DIR)/,$(addsuffix /Vcmb_seq_tb,$(BUILDS)))
+
+$(BUILD_DIR)/%/Vcmb_seq_tb: cmb_seq_tb.sv $(call RTL,%)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(call RTL,$*) cmb_seq_tb.sv > $(@D)/verilate.log 2>&1 \
+	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
+
+# A run whose binary stops early has no summary line and counts as one failure.
+$(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_seq_tb
+	@$< > $@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "$*: $$(tail -1 $@)"
+
+clean:
+	rm -rf $(BUILD_DIR)

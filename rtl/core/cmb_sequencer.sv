@@ -1,0 +1,446 @@
+// Microcode sequencer: run control, instruction execution and the root slot register.
+module cmb_sequencer
+  import cmb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // run control
+    input logic                    i_start,
+    input logic                    i_abort,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Resume belongs to stop mode, which this sequencer does not enter yet.
+    input logic                    i_resume,
+    // Only the program source and algorithm fields of MODE act here.
+    input mode_reg_t               i_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [ STEP_W-1:0] i_step_budget,
+    input logic                    i_ucode_we,
+    input logic      [   PC_W-1:0] i_ucode_addr,
+    input logic      [INSTR_W-1:0] i_ucode_wdata,
+
+    // scheduler
+    input  logic                             i_grp_valid,
+    input  logic [cmb_cfg_pkg::NUM_INST-1:0] i_grp_mask,
+    input  logic [              DEPTH_W-1:0] i_grp_depth_max,
+    input  logic [                 AW_W-1:0] i_grp_aw_max,
+    input  logic                             i_grp_last,
+    input  logic                             i_grp_empty,
+    output logic                             o_grp_next,
+    output logic                             o_run_active,
+    output logic                             o_run_start,
+
+    // fabric
+    output slot_t o_slot,
+    input  logic  i_hold,
+
+    // status
+    output logic                   o_busy,
+    output logic                   o_done_pulse,
+    output err_code_e              o_err_code,
+    output logic                   o_aborted,
+    output logic                   o_stopped,
+    output logic      [  PC_W-1:0] o_pc,
+    output logic      [       2:0] o_stack_depth,
+    output logic      [STEP_W-1:0] o_steps
+);
+
+  // Results of the last slot are back at the root after this many cycles.
+  localparam int unsigned FABRIC_LAT = fabric_levels(cmb_cfg_pkg::NUM_INST);
+  localparam int unsigned DRAIN = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT + 1;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
+  localparam int unsigned DEPTH_CNT_W = $clog2(LOOP_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_START,  // issue the clear slot, check the selection
+    ST_GROUP,  // wait for the scheduler's group, fetch the entry
+    ST_RUN,
+    ST_DRAIN
+  } state_e;
+
+  // STATE
+  state_e                      state_r;
+  logic      [    DRAIN_W-1:0] drain_left_r;
+  logic                        final_r;  // drain ends the run, not only the group
+  err_code_e                   err_code_r;
+  logic                        aborted_r;
+  logic                        run_start_r;
+  logic                        grp_last_r;
+  logic      [     STEP_W-1:0] steps_r;
+  logic      [     STEP_W-1:0] group_steps_r;
+  logic      [     STEP_W-1:0] budget_m1_r;
+  logic                        at_budget_r;
+  logic      [       PC_W-1:0] pc_r;
+  logic                        pause_active_r;
+  logic      [    PAUSE_W-1:0] pause_left_r;
+  logic      [ ADDR_W_MAX-1:0] len_linear_m1_r;
+  logic      [ ADDR_W_MAX-1:0] len_pow_m1_r;
+  slot_t                       slot_r;
+
+  // UNIT OUTPUTS
+  logic                        dec_valid;
+  logic      [       PC_W-1:0] dec_pc;
+  logic      [    INSTR_W-1:0] dec_instr;
+  opcode_e                     dec_opcode;
+  logic                        dec_pc_err;
+  logic                        dec_illegal;
+  logic                        dec_final;
+  pattern_e                    dec_first_pat;
+  logic      [DEPTH_CNT_W-1:0] stack_depth;
+  logic                        stack_full;
+  logic                        top_bg;
+  logic                        top_rep;
+  logic                        loop_more;
+  logic      [         PC_W:0] body_pc;
+  bg_t                         bg;
+  logic      [     ITER_W-1:0] iter;
+  logic                        elem_active;
+  logic                        elem_last;
+  slot_t                       elem_slot;
+
+  // EXECUTE DECISION
+  logic                        step;
+  logic                        busy_abort;
+  logic                        engine_free;
+  logic                        take;
+  err_code_e                   take_err;
+  logic                        exec;
+  logic                        finish_program;
+  logic                        redirect;
+  logic                        group_accept;
+  logic                        drain_done;
+  logic      [ ADDR_W_MAX-1:0] elem_len_m1;
+
+  assign step        = !i_hold;
+  assign busy_abort  = i_abort && (state_r != ST_IDLE);
+  assign engine_free = (!elem_active || elem_last) && (!pause_active_r || pause_left_r == '0);
+  assign take        = (state_r == ST_RUN) && step && !i_abort && dec_valid && engine_free;
+
+  // The budget wins over every other error, because the instruction is never executed.
+  always_comb begin
+    take_err = ERR_NONE;
+    if (at_budget_r) begin
+      take_err = ERR_STEP_BUDGET;
+    end else if (dec_pc_err) begin
+      take_err = ERR_PC_RANGE;
+    end else if (dec_illegal) begin
+      take_err = ERR_ILLEGAL_OPCODE;
+    end else if ((dec_opcode == OPC_BG_BEGIN || dec_opcode == OPC_REP_BEGIN) && stack_full) begin
+      take_err = ERR_STACK_OVERFLOW;
+    end else if ((dec_opcode == OPC_BG_END && !top_bg) || (dec_opcode == OPC_REP_END && !top_rep)) begin
+      take_err = ERR_STACK_UNDERFLOW;
+    end
+  end
+
+  assign exec = take && (take_err == ERR_NONE);
+  assign finish_program = exec && (dec_opcode == OPC_END) && dec_final;
+  assign redirect = exec && (dec_opcode == OPC_BG_END || dec_opcode == OPC_REP_END) && loop_more;
+  assign group_accept = (state_r == ST_GROUP) && step && !i_abort && i_grp_valid;
+  assign drain_done = (state_r == ST_DRAIN) && (drain_left_r == '0) && (step || aborted_r);
+
+  // Each view of the decoded word reads only its own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_instr_t  dec_elem;
+  pause_instr_t dec_pause;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dec_elem    = elem_instr_t'(dec_instr);
+  assign dec_pause   = pause_instr_t'(dec_instr);
+  assign elem_len_m1 = (dec_elem.mode == AM_LINEAR) ? len_linear_m1_r : len_pow_m1_r;
+
+  // RUN CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_IDLE;
+      drain_left_r <= '0;
+      final_r      <= 1'b0;
+      err_code_r   <= ERR_NONE;
+      aborted_r    <= 1'b0;
+      run_start_r  <= 1'b0;
+      grp_last_r   <= 1'b0;
+    end else begin
+      run_start_r <= 1'b0;
+
+      unique case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r     <= ST_START;
+            final_r     <= 1'b0;
+            err_code_r  <= ERR_NONE;
+            aborted_r   <= 1'b0;
+            run_start_r <= 1'b1;
+          end
+        end
+
+        ST_START: begin
+          if (i_abort) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+          end else if (step && i_grp_empty) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            err_code_r   <= ERR_NO_INSTANCE;
+          end else if (step) begin
+            state_r <= ST_GROUP;
+          end
+        end
+
+        ST_GROUP: begin
+          if (i_abort) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+          end else if (group_accept) begin
+            grp_last_r <= i_grp_last;
+            // The ROM signature run issues no slots from this sequencer.
+            if (i_mode.src == SRC_ROM_TEST) begin
+              state_r      <= ST_DRAIN;
+              drain_left_r <= DRAIN_W'(DRAIN);
+              final_r      <= i_grp_last;
+            end else begin
+              state_r <= ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (i_abort) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+          end else if (take && take_err != ERR_NONE) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            err_code_r   <= take_err;
+          end else if (finish_program) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= grp_last_r;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (drain_done && final_r) begin
+            state_r <= ST_IDLE;
+          end else if (i_abort) begin
+            // Abort during a group change ends the run after the drain already under way.
+            final_r   <= 1'b1;
+            aborted_r <= 1'b1;
+          end else if (drain_done) begin
+            state_r <= ST_GROUP;
+          end else if (step) begin
+            drain_left_r <= drain_left_r - 1'b1;
+          end
+        end
+
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // GROUP LENGTHS
+  always_ff @(posedge i_clk) begin
+    if (group_accept) begin
+      len_linear_m1_r <= (i_grp_depth_max == '0) ? '0 : ADDR_W_MAX'(i_grp_depth_max - 1'b1);
+      len_pow_m1_r    <= (i_grp_aw_max >= AW_W'(ADDR_W_MAX)) ? '1
+                       : ADDR_W_MAX'((DEPTH_W'(1) << i_grp_aw_max) - 1'b1);
+    end
+  end
+
+  // STEP BUDGET
+  // Every group starts with the whole budget, so a group's result never depends on
+  // how many groups ran before it. The steps output is the total of the run.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steps_r       <= '0;
+      group_steps_r <= '0;
+      budget_m1_r   <= '0;
+      at_budget_r   <= 1'b0;
+      pc_r          <= '0;
+    end else if (state_r == ST_IDLE && i_start) begin
+      steps_r       <= '0;
+      group_steps_r <= '0;
+      budget_m1_r   <= i_step_budget - 1'b1;
+      at_budget_r   <= (i_step_budget == '0);
+      pc_r          <= '0;
+    end else if (group_accept) begin
+      group_steps_r <= '0;
+      at_budget_r   <= (budget_m1_r == '1);
+    end else if (take) begin
+      pc_r <= dec_pc;
+      if (exec) begin
+        steps_r       <= steps_r + 1'b1;
+        group_steps_r <= group_steps_r + 1'b1;
+        at_budget_r   <= (group_steps_r == budget_m1_r);
+      end
+    end
+  end
+
+  // PAUSE COUNTER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pause_active_r <= 1'b0;
+      pause_left_r   <= '0;
+    end else if (state_r != ST_RUN || i_abort) begin
+      pause_active_r <= 1'b0;
+    end else if (exec && dec_opcode == OPC_PAUSE) begin
+      pause_active_r <= 1'b1;
+      pause_left_r   <= dec_pause.cycles;
+    end else if (step && pause_active_r) begin
+      if (pause_left_r == '0) begin
+        pause_active_r <= 1'b0;
+      end else begin
+        pause_left_r <= pause_left_r - 1'b1;
+      end
+    end
+  end
+
+  // ROOT SLOT REGISTER
+  slot_t slot_nxt;
+
+  always_comb begin
+    slot_nxt = SLOT_IDLE;
+    if (state_r == ST_START && step && !i_abort) begin
+      slot_nxt.clear = 1'b1;
+    end else if (state_r == ST_RUN && step && !i_abort && elem_active) begin
+      slot_nxt = elem_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= SLOT_IDLE;
+    end else begin
+      slot_r <= slot_nxt;
+    end
+  end
+
+  // UNITS
+  cmb_seq_fetch u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_src          (i_mode.src),
+      .i_alg          (i_mode.alg),
+      .i_run          (state_r == ST_RUN && !i_abort),
+      .i_step         (step),
+      .i_restart      (group_accept),
+      .i_redirect     (redirect),
+      .i_redirect_pc  (body_pc),
+      .i_consume      (take),
+      .i_ucode_we     (i_ucode_we),
+      .i_ucode_addr   (i_ucode_addr),
+      .i_ucode_wdata  (i_ucode_wdata),
+      .o_dec_valid    (dec_valid),
+      .o_dec_pc       (dec_pc),
+      .o_dec_instr    (dec_instr),
+      .o_dec_opcode   (dec_opcode),
+      .o_dec_pc_err   (dec_pc_err),
+      .o_dec_illegal  (dec_illegal),
+      .o_dec_final    (dec_final),
+      .o_dec_first_pat(dec_first_pat)
+  );
+
+  cmb_seq_loop u_loop (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run_init  (state_r == ST_IDLE && i_start),
+      .i_group_init(group_accept),
+      .i_exec      (exec),
+      .i_opcode    (dec_opcode),
+      .i_instr     (dec_instr),
+      .i_pc        (dec_pc),
+      .i_first_pat (dec_first_pat),
+      .o_depth     (stack_depth),
+      .o_full      (stack_full),
+      .o_top_bg    (top_bg),
+      .o_top_rep   (top_rep),
+      .o_more      (loop_more),
+      .o_body_pc   (body_pc),
+      .o_bg        (bg),
+      .o_iter      (iter)
+  );
+
+  cmb_seq_elem u_elem (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_kill  (busy_abort),
+      .i_step  (step),
+      .i_load  (exec && dec_opcode == OPC_ELEMENT),
+      .i_instr (dec_instr),
+      .i_pc    (dec_pc),
+      .i_len_m1(elem_len_m1),
+      .i_bg    (bg),
+      .i_iter  (iter),
+      .o_active(elem_active),
+      .o_last  (elem_last),
+      .o_slot  (elem_slot)
+  );
+
+  // OUTPUTS
+  assign o_slot        = slot_r;
+  assign o_busy        = (state_r != ST_IDLE);
+  assign o_run_active  = o_busy;
+  assign o_run_start   = run_start_r;
+  assign o_done_pulse  = drain_done && final_r;
+  assign o_grp_next    = drain_done && !final_r && !i_abort;
+  assign o_err_code    = err_code_r;
+  assign o_aborted     = aborted_r;
+  assign o_stopped     = 1'b0;
+  assign o_pc          = pc_r;
+  assign o_stack_depth = 3'(stack_depth);
+  assign o_steps       = steps_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_hold_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |=> o_slot == SLOT_IDLE)
+  else $error("slot issued while held");
+
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |=> o_slot == SLOT_IDLE)
+  else $error("slot issued while idle");
+
+  a_no_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !i_start)
+  else $error("start offered while busy");
+
+  a_status_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy && !i_start |=> $stable(
+      o_err_code
+  ) && $stable(
+      o_aborted
+  ) && $stable(
+      o_steps
+  ))
+  else $error("run status changed while idle");
+
+  a_done_ends_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse |=> !o_busy)
+  else $error("busy after done");
+
+  a_done_or_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done_pulse && o_grp_next))
+  else $error("done and next group together");
+
+  a_group_members :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_accept |-> (i_grp_mask != '0))
+  else $error("scheduler offered an empty group");
+
+  a_error_ends_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_DRAIN |-> !elem_active && !pause_active_r)
+  else $error("element or pause alive in the drain");
+
+  a_no_ucode_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ucode_we |-> !o_busy)
+  else $error("microcode written while busy");
+`endif
+
+endmodule

@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table, and run the table's mutants.
+
+draw: lists the RTL lines that one of the fixed operators can change, draws them
+with shuf (half from control files, half from datapath files), picks each line's
+operator in a fixed order, and appends the rows to the table. Rows already in the
+table are kept, so later draws only add rows.
+
+run: applies each active row to a copy of rtl/, builds and runs the row's test
+against the copy, and counts the mutant killed when the test reports a failure
+or its cycle watchdog fires. A build error is reported as such, never as a kill.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = ["id", "file", "line", "class", "old", "new", "test", "active"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])<(?![<=])", ">"),
+    (r"(?<=[^<>=!])>=", "<"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+# Control files: sequencing, handshakes, arbitration and scheduling.
+CONTROL_PATTERNS = [
+    "cmb_sequencer", "cmb_seq_", "cmb_tap_ctrl", "cmb_bridge", "cmb_regfile",
+    "cmb_scheduler", "cmb_apb_slave", "cmb_tap_access",
+]
+
+UNIT_TESTS = {
+    "cmb_tap": "unit-tap",
+    "cmb_bridge": "unit-tap",
+    "cmb_seq": "unit-seq",
+    "cmb_sequencer": "unit-seq",
+    "cmb_alg_rom": "unit-seq",
+    "cmb_regfile": "unit-ctrl",
+    "cmb_apb": "unit-ctrl",
+    "cmb_scheduler": "unit-ctrl",
+    "cmb_fabric": "unit-ctrl",
+    "cmb_wrap": "unit-wrap",
+    "cmb_wrapper": "unit-wrap",
+}
+
+
+def unit_test(path):
+    base = os.path.basename(path)
+    for prefix in sorted(UNIT_TESTS, key=len, reverse=True):
+        if base.startswith(prefix):
+            return UNIT_TESTS[prefix]
+    return "test-top"
+
+
+def is_candidate(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//"):
+        return False
+    if re.match(r"^(module|endmodule|import|input|output|parameter|localparam|typedef|`)", stripped):
+        return False
+    if "assert" in stripped or "$error" in stripped or "property" in stripped:
+        return False
+    code = stripped.split("//")[0]
+    return any(re.search(pattern, code) for pattern, _ in OPERATORS)
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        rows = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs. Each row is one planted fault, applied to a copy of\n")
+        handle.write("# rtl/ by scripts/mutants.py run, never to the product. Rows are only added.\n")
+        writer = csv.DictWriter(handle, fieldnames=HEADER, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def candidates(files):
+    found = []
+    for path in files:
+        with open(path) as handle:
+            lines = handle.readlines()
+        in_assertions = False
+        for number, text in enumerate(lines, start=1):
+            if "ifndef SYNTHESIS" in text:
+                in_assertions = True
+            if in_assertions:
+                if "endif" in text:
+                    in_assertions = False
+                continue
+            if is_candidate(text):
+                found.append(f"{path}:{number}")
+    return found
+
+
+def shuf(items, count, seed_file):
+    if not items or count <= 0:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={seed_file}"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def command_draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = sorted(
+        os.path.join(folder, name)
+        for folder in ("rtl/core", "rtl/wrap")
+        for name in os.listdir(folder) if name.endswith(".sv"))
+    if args.files:
+        files = [path for path in files if any(part in path for part in args.files)]
+    pool = [item for item in candidates(files) if tuple(item.rsplit(":", 1)) not in taken]
+    control = [item for item in pool if any(p in item for p in CONTROL_PATTERNS)]
+    datapath = [item for item in pool if item not in control]
+    half = args.count // 2
+    drawn = shuf(control, half, args.seed_file) + shuf(datapath, args.count - half, args.seed_file)
+    next_id = len(rows) + 1
+    for item in drawn:
+        path, number = item.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        new = mutate(text)
+        if new is None:
+            continue
+        rows.append({
+            "id": f"M{next_id:02d}",
+            "file": path,
+            "line": number,
+            "class": "control" if item in control else "datapath",
+            "old": text.strip(),
+            "new": new.strip(),
+            "test": unit_test(path),
+            "active": "yes",
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"table holds {len(rows)} rows")
+
+
+def apply_row(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def command_run(args):
+    rows = [row for row in read_table() if row["active"] == "yes"]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    killed = 0
+    survived = 0
+    broken = 0
+    for row in rows:
+        work = os.path.join("build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for folder in ("rtl", "dv", "scripts", "include"):
+            if os.path.isdir(folder):
+                shutil.copytree(folder, os.path.join(work, folder))
+        shutil.copy("Makefile", work)
+        if not apply_row(row, work):
+            print(f"MISSING {row['id']} {row['file']}:{row['line']} line changed")
+            broken += 1
+            continue
+        result = subprocess.run(
+            ["make", "--no-print-directory", "-C", work, row["test"]],
+            capture_output=True, text=True, timeout=args.timeout)
+        output = result.stdout + result.stderr
+        with open(os.path.join(work, "run.out"), "w") as handle:
+            handle.write(output)
+        if "BUILD FAILED" in output:
+            print(f"BUILD-ERROR {row['id']} {row['file']}:{row['line']}")
+            broken += 1
+        elif re.search(r"^[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
+            print(f"KILLED {row['id']} by {row['test']}")
+            killed += 1
+        elif re.search(r"^[0-9]+ passed, 0 failed", output, re.M):
+            print(f"SURVIVED {row['id']} {row['file']}:{row['line']} {row['old']} -> {row['new']}")
+            survived += 1
+        else:
+            print(f"NO-RESULT {row['id']} (test printed no closing line)")
+            broken += 1
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    print(f"{killed} passed, {survived + broken} failed")
+    return 0 if survived + broken == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw = sub.add_parser("draw")
+    draw.add_argument("--count", type=int, default=30)
+    draw.add_argument("--seed-file", default="dv/mutants/seed.txt")
+    draw.add_argument("--files", nargs="*")
+    run = sub.add_parser("run")
+    run.add_argument("--only", nargs="*")
+    run.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        command_draw(args)
+        return 0
+    return command_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
