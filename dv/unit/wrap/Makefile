@@ -1,0 +1,46 @@
+# Memory wrapper unit testbench, one binary per build and instance index
+
+ROOT        ?= $(abspath ../../..)
+BUILD_DIR   ?= $(ROOT)/build/wrap
+VERILATOR   ?= verilator
+SEED        ?= 1
+
+DEFAULT_IDX ?= 0 1 2 3 4 5 6 7
+MAX_IDX     ?= 0 4 5 10 16 25 26 31
+
+RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv \
+      $(wildcard $(ROOT)/rtl/prim/*.sv) $(wildcard $(ROOT)/rtl/wrap/*.sv)
+TB  = cmb_wrap_tb_mem.sv cmb_wrap_tb.sv
+
+# The bench assigns with blocking statements in its clocked checker and slices
+# wider random words (BLKSEQ, UNUSEDSIGNAL), and one wrapper leaves most package
+# constants unused (UNUSEDPARAM). The RTL itself is linted without these waivers.
+VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+         --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique
+
+RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i))
+
+.PHONY: test build clean
+.SECONDARY:
+
+test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(RUNS)))
+	@cat $^ | awk '/^FAIL/ {print} / passed, .* failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+
+build: $(addprefix $(BUILD_DIR)/,$(addsuffix /Vcmb_wrap_tb,$(RUNS)))
+
+$(BUILD_DIR)/%/Vcmb_wrap_tb: $(TB) $(wildcard $(ROOT)/rtl/wrap/*.sv) $(ROOT)/rtl/pkg/cmb_pkg.sv \
+                           $(wildcard $(ROOT)/rtl/cfg/*/cmb_cfg_pkg.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -GINST_IDX=$(lastword $(subst _, ,$*)) -GSEED=$(SEED) \
+	  -Mdir $(@D) $(call RTL,$(firstword $(subst _, ,$*))) $(TB) > $(@D)/verilate.log 2>&1 \
+	  || (cat $(@D)/verilate.log; exit 1)
+
+# A run whose binary stops early has no summary line and counts as one failure.
+$(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_wrap_tb
+	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
+	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "$*: $$(grep " passed, .* failed$$" $@ | tail -1)"
+
+clean:
+	rm -rf $(BUILD_DIR)/default_* $(BUILD_DIR)/max_*

@@ -1,0 +1,1154 @@
+// Unit testbench of the memory wrapper for one instance of the build.
+module cmb_wrap_tb;
+
+  import cmb_pkg::*;
+
+  parameter int unsigned INST_IDX = 0;
+  parameter int unsigned SEED = 1;
+
+  // INSTANCE SHAPE
+  // Widths and sequences below follow the specification, not the RTL.
+  localparam inst_cfg_t CFG = cmb_cfg_pkg::INST[INST_IDX];
+  localparam int DEPTH = int'(CFG.depth);
+  localparam int BANKS = int'(CFG.banks);
+  localparam int ROWS = int'(CFG.rows);
+  localparam int COLMUX = int'(CFG.colmux);
+  localparam int WIDTH = int'(CFG.width);
+  localparam int RL = int'(CFG.read_lat);
+  localparam bit ECC = CFG.ecc;
+  localparam bit BYTE_WRITE = CFG.byte_write;
+
+  function automatic int field_width(input int count);
+    int w;
+    w = 0;
+    while ((1 << w) < count) w++;
+    return w;
+  endfunction
+
+  localparam int BANK_W = field_width(BANKS);
+  localparam int ROW_W = field_width(ROWS);
+  localparam int COL_W = field_width(COLMUX);
+  localparam int AW = BANK_W + ROW_W + COL_W;
+  localparam int WORDS = 1 << AW;
+
+  // The slot reaches the memory port when the two compare stages and the read
+  // latency remain before the fail flag.
+  localparam int FLAG_LAT = WRAP_FLAG_LAT;
+  localparam int MEM_LAT = WRAP_FLAG_LAT - WRAP_CMP_LAT - RL;
+  localparam int RING = 32;
+
+  // DUT SIGNALS
+  logic clk;
+  logic rst_n;
+  slot_t slot;
+  logic member;
+  logic test_mode;
+  logic [17:0] byte_mask;
+  logic fail_flag;
+  logic hold_req;
+  logic [FAIL_CNT_W-1:0] fail_count;
+  logic cmp_valid;
+  logic [DATA_W_MAX-1:0] cmp_bits;
+  mem_addr_t cmp_addr;
+  tag_t cmp_tag;
+  bg_t cmp_bg;
+  logic mem_ce;
+  logic mem_we;
+  logic [ADDR_W_MAX-1:0] mem_addr;
+  logic [DATA_W_MAX-1:0] mem_wdata;
+  logic [DATA_W_MAX-1:0] mem_wmask;
+  logic mem_ecc_bypass;
+  logic [DATA_W_MAX-1:0] mem_rdata;
+  logic fn_ce;
+  logic fn_we;
+  logic [ADDR_W_MAX-1:0] fn_addr;
+  logic [DATA_W_MAX-1:0] fn_wdata;
+  logic [DATA_W_MAX-1:0] fn_wmask;
+  logic [DATA_W_MAX-1:0] fn_rdata;
+  logic dut_test_mode;
+  repair_word_t repair;
+
+  cmb_wrapper #(
+      .INST_IDX(INST_IDX)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_por_n         (rst_n),
+      .i_slot          (slot),
+      .i_member        (member),
+      .i_test_mode     (test_mode),
+      .i_byte_mask     (byte_mask),
+      .o_fail_flag     (fail_flag),
+      .o_hold_req      (hold_req),
+      .o_fail_count    (fail_count),
+      .o_cmp_valid     (cmp_valid),
+      .o_cmp_bits      (cmp_bits),
+      .o_cmp_addr      (cmp_addr),
+      .o_cmp_tag       (cmp_tag),
+      .o_cmp_bg        (cmp_bg),
+      .o_mem_ce        (mem_ce),
+      .o_mem_we        (mem_we),
+      .o_mem_addr      (mem_addr),
+      .o_mem_wdata     (mem_wdata),
+      .o_mem_wmask     (mem_wmask),
+      .o_mem_ecc_bypass(mem_ecc_bypass),
+      .i_mem_rdata     (mem_rdata),
+      .i_fn_ce         (fn_ce),
+      .i_fn_we         (fn_we),
+      .i_fn_addr       (fn_addr),
+      .i_fn_wdata      (fn_wdata),
+      .i_fn_wmask      (fn_wmask),
+      .o_fn_rdata      (fn_rdata),
+      .o_test_mode     (dut_test_mode),
+      .o_repair        (repair)
+  );
+
+  cmb_wrap_tb_mem #(
+      .WIDTH   (WIDTH),
+      .AW      (AW),
+      .ROWS    (ROWS),
+      .ROW_W   (ROW_W),
+      .COL_W   (COL_W),
+      .READ_LAT(RL),
+      .ECC     (ECC)
+  ) u_mem (
+      .i_clk       (clk),
+      .i_ce        (mem_ce),
+      .i_we        (mem_we),
+      .i_addr      (mem_addr),
+      .i_wdata     (mem_wdata),
+      .i_wmask     (mem_wmask),
+      .i_ecc_bypass(mem_ecc_bypass),
+      .o_rdata     (mem_rdata)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // REFERENCE
+  logic [143:0] width_mask;
+  logic [143:0] gold[WORDS];
+
+  function automatic logic [143:0] byte_bits(input logic [17:0] mask);
+    /* verilator no_inline_task */
+    logic [143:0] bits;
+    for (int b = 0; b < 144; b++) bits[b] = mask[b/8];
+    return bits;
+  endfunction
+
+  function automatic int pack_addr(input int bank, input int row, input int col);
+    return (bank << (ROW_W + COL_W)) | (row << COL_W) | col;
+  endfunction
+
+  // Address of index k of an element for this instance, or not live
+  function automatic void ref_addr(input addr_mode_e mode, input bit order, input bit dir,
+                                   input int pow_bit, input int k, output bit live, output int bank,
+                                   output int row, output int col);
+    /* verilator no_inline_task */
+    int n;
+    int s;
+    int p;
+    int i;
+    n = (mode == AM_LINEAR) ? DEPTH : WORDS;
+    live = 1'b0;
+    bank = 0;
+    row = 0;
+    col = 0;
+    if (k >= n) return;
+    s = dir ? n - 1 - k : k;
+    if (mode == AM_LINEAR) begin
+      if (!order) begin
+        col = s % COLMUX;
+        row = (s / COLMUX) % ROWS;
+      end else begin
+        row = s % ROWS;
+        col = (s / ROWS) % COLMUX;
+      end
+      bank = s / (COLMUX * ROWS);
+      live = 1'b1;
+    end else begin
+      if (mode == AM_COMPLEMENT) begin
+        p = (s % 2 == 0) ? s / 2 : (~(s / 2)) & (n - 1);
+      end else begin
+        i = (pow_bit >= AW) ? 0 : pow_bit;
+        p = ((s << i) | (s >> (AW - i))) & (n - 1);
+      end
+      if (!order) begin
+        col = p % COLMUX;
+        row = (p / COLMUX) % (1 << ROW_W);
+      end else begin
+        row = p % (1 << ROW_W);
+        col = (p >> ROW_W) % COLMUX;
+      end
+      bank = p >> (ROW_W + COL_W);
+      live = (row < ROWS);
+    end
+  endfunction
+
+  function automatic logic [143:0] ref_bg(input bg_t bg, input bit pol, input int bank,
+                                          input int row, input int col);
+    /* verilator no_inline_task */
+    logic [143:0] data;
+    bit pc;
+    bit pr;
+    bit v;
+    int plin;
+    data = '0;
+    plin = pack_addr(bank, row, col);
+    pr   = row[0];
+    for (int b = 0; b < WIDTH; b++) begin
+      pc = (COLMUX % 2 == 0) ? CFG.col_map[col][0] : (CFG.bit_map[b][0] ^ CFG.col_map[col][0]);
+      case (bg.pattern)
+        PAT_SOLID:       v = 1'b0;
+        PAT_CHECKER:     v = pr ^ pc;
+        PAT_ROW_STRIPE:  v = pr;
+        PAT_COL_STRIPE:  v = pc;
+        PAT_WALK_ONES:   v = (b == int'(bg.walk));
+        PAT_WALK_ZEROS:  v = (b != int'(bg.walk));
+        PAT_ADDR_UNIQUE: v = (AW == 0) ? 1'b0 : plin[b%((AW==0)?1 : AW)];
+        default:         v = bg.lfsr[b%32];
+      endcase
+      data[b] = v ^ pol;
+    end
+    return data;
+  endfunction
+
+  // SCOREBOARD RINGS
+  // Port ring: expected test access per cycle. Compare ring: expected results.
+  typedef struct {
+    bit valid;
+    bit we;
+    bit cmp;
+    int addr;
+    logic [143:0] data;
+    logic [143:0] wmask;
+    mem_addr_t fields;
+    tag_t tag;
+    bg_t bg;
+  } port_exp_t;
+
+  typedef struct {
+    bit valid;
+    bit clear;
+    logic [143:0] bits;
+    mem_addr_t fields;
+    tag_t tag;
+    bg_t bg;
+  } cmp_exp_t;
+
+  typedef struct {
+    bit valid;
+    bit directed;
+    logic [143:0] data;
+  } fn_exp_t;
+
+  port_exp_t port_ring[RING];
+  cmp_exp_t cmp_ring[RING];
+  fn_exp_t fn_ring[RING];
+
+  int cyc;
+  bit check_en;
+  bit first_checked;
+  bit exp_tm;
+  int exp_count;
+  logic [17:0] tb_byte_mask;
+
+  // Observations for directed checks
+  int test_accesses;
+  logic [143:0] fn_seen;
+  bit fn_directed;  // functional inputs of this cycle come from a command
+  int flags_seen;
+  int last_flag_addr;
+  logic [143:0] last_flag_bits;
+
+  int errors;
+  int case_errors;
+  int passed;
+  int failed;
+
+  task automatic report(input string what);
+    errors++;
+    if (errors <= 20) $display("  mismatch cycle %0d: %s", cyc, what);
+  endtask
+
+  function automatic void clear_rings();
+    for (int i = 0; i < RING; i++) begin
+      port_ring[i].valid = 1'b0;
+      cmp_ring[i].valid  = 1'b0;
+      cmp_ring[i].clear  = 1'b0;
+    end
+  endfunction
+
+  // CYCLE CHECK
+  // Runs on the rising edge that ends cycle cyc, so it sees the outputs of
+  // that cycle and applies the access to the reference memory.
+  always @(posedge clk) begin
+    port_exp_t pe;
+    cmp_exp_t ce;
+    logic [143:0] word;
+    int slot_idx;
+    bit exp_ce;
+    bit exp_we;
+    int exp_addr;
+    logic [143:0] exp_wdata;
+    logic [143:0] exp_wmask;
+    slot_idx = cyc % RING;
+
+    // Before the first reset edge the mux state is unknown, so whatever the
+    // memory saw in that cycle is not counted.
+    if (check_en && !first_checked) begin
+      u_mem.range_errors = 0;
+      first_checked = 1'b1;
+    end
+    if (check_en) begin
+      pe = port_ring[slot_idx];
+      port_ring[slot_idx].valid = 1'b0;
+
+      // memory port
+      if (exp_tm) begin
+        exp_ce = pe.valid;
+        exp_we = pe.valid && pe.we;
+        exp_addr = pe.addr;
+        exp_wdata = pe.data;
+        exp_wmask = pe.wmask;
+      end else begin
+        exp_ce = fn_ce;
+        exp_we = fn_we;
+        exp_addr = int'(fn_addr) & (WORDS - 1);
+        exp_wdata = fn_wdata & width_mask;
+        exp_wmask = fn_wmask & width_mask;
+      end
+      if (mem_ce !== exp_ce) report($sformatf("ce %0b expected %0b", mem_ce, exp_ce));
+      if (exp_ce) begin
+        if (mem_we !== exp_we) report($sformatf("we %0b expected %0b", mem_we, exp_we));
+        if (int'(mem_addr) != exp_addr)
+          report($sformatf("addr %0h expected %0h", mem_addr, exp_addr));
+        if (exp_we && (mem_wmask !== exp_wmask)) report("write mask");
+        if (exp_we && (mem_wdata & exp_wmask) !== (exp_wdata & exp_wmask)) begin
+          report($sformatf("write data %h expected %h", mem_wdata, exp_wdata));
+        end
+      end
+      if (dut_test_mode !== exp_tm) report("test mode");
+      if (mem_ecc_bypass !== (ECC && exp_tm)) report("ecc bypass");
+      if (hold_req !== 1'b0 || repair !== '0) report("hold or repair driven");
+      if (exp_tm && mem_ce) test_accesses++;
+
+      // reference memory
+      if (exp_ce && exp_addr < WORDS) begin
+        if (exp_we) begin
+          gold[exp_addr] = (gold[exp_addr] & ~exp_wmask) | (exp_wdata & exp_wmask);
+        end else begin
+          word = u_mem.read_word(exp_addr, gold[exp_addr], ECC && exp_tm);
+          if (exp_tm && pe.cmp) begin
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].valid = 1'b1;
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].bits = (word ^ pe.data) & width_mask &
+                byte_bits(tb_byte_mask);
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].fields = pe.fields;
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].tag = pe.tag;
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].bg = pe.bg;
+          end
+          if (!exp_tm) begin
+            fn_ring[(cyc+RL)%RING].valid = 1'b1;
+            fn_ring[(cyc+RL)%RING].directed = fn_directed;
+            fn_ring[(cyc+RL)%RING].data = word;
+          end
+        end
+      end
+
+      // compare outputs
+      ce = cmp_ring[slot_idx];
+      cmp_ring[slot_idx].valid = 1'b0;
+      cmp_ring[slot_idx].clear = 1'b0;
+      if (cmp_valid !== ce.valid)
+        report($sformatf("cmp_valid %0b expected %0b", cmp_valid, ce.valid));
+      if (fail_flag !== (ce.valid && (ce.bits != '0))) begin
+        report($sformatf("fail flag %0b expected %0b", fail_flag, ce.valid && (ce.bits != '0)));
+      end
+      if (ce.valid) begin
+        if (cmp_bits !== ce.bits) report($sformatf("cmp bits %h expected %h", cmp_bits, ce.bits));
+        if (cmp_addr !== ce.fields)
+          report($sformatf("cmp addr %h expected %h", cmp_addr, ce.fields));
+        if (cmp_tag !== ce.tag) report("cmp tag");
+        if (cmp_bg !== ce.bg) report("cmp bg");
+      end else if (cmp_bits !== '0) begin
+        report("cmp bits without compare");
+      end
+      if (int'(fail_count) != exp_count) begin
+        report($sformatf("fail count %0d expected %0d", fail_count, exp_count));
+      end
+      if (fail_flag) begin
+        flags_seen++;
+        last_flag_addr = pack_addr(int'(cmp_addr.bank), int'(cmp_addr.row), int'(cmp_addr.col));
+        last_flag_bits = cmp_bits;
+      end
+      if (ce.clear) exp_count = (ce.valid && ce.bits != '0) ? 1 : 0;
+      else if (ce.valid && ce.bits != '0 && exp_count < 65535) exp_count++;
+
+      // functional read data
+      if (fn_ring[slot_idx].valid) begin
+        if (fn_ring[slot_idx].directed) fn_seen = fn_rdata & width_mask;
+        if ((fn_rdata & width_mask) !== fn_ring[slot_idx].data) begin
+          report($sformatf("fn rdata %h expected %h", fn_rdata & width_mask, fn_ring[slot_idx].data
+                 ));
+        end
+      end
+      fn_ring[slot_idx].valid = 1'b0;
+      if (u_mem.range_errors != 0) begin
+        report("memory saw an address out of range");
+        u_mem.range_errors = 0;
+      end
+    end
+
+    // reset flushes everything after this cycle
+    if (!rst_n) begin
+      clear_rings();
+      exp_count = 0;
+      check_en  = 1'b1;
+    end
+    exp_tm = rst_n && test_mode;
+    cyc++;
+  end
+
+  // DRIVER
+  // One process drives every input on the falling edge. The ring entries it
+  // writes belong to cycles that the checker has not reached yet.
+  typedef struct {
+    addr_mode_e mode;
+    bit order;
+    bit dir;
+    int pow_bit;
+    int last_op;
+    op_t ops[MAX_OPS];
+    int hammer;
+    int length;
+    bg_t bg;
+    bit mem_member;
+    int pc;
+    int iter;
+  } elem_t;
+
+  typedef enum {
+    CMD_ELEMENT,
+    CMD_IDLE,
+    CMD_CLEAR,
+    CMD_RESET,
+    CMD_FN
+  } cmd_kind_e;
+
+  typedef struct {
+    cmd_kind_e kind;
+    elem_t e;
+    int count;
+    bit mem_member;
+    bit test_mode_after;  // reset: test mode in the first cycle after it
+    bit fn_we;
+    int fn_addr;
+    logic [143:0] fn_data;
+  } cmd_t;
+
+  cmd_t cmd_q[$];
+  int pending;
+  int hold_pct;
+  bit tm_prev;
+  bit want_rst_n;
+  bit want_test_mode;
+  bit fn_force;
+  bit fn_fixed;
+  cmd_t fn_cmd;
+
+  function automatic bit coin();
+    return ($urandom_range(99) < 50);
+  endfunction
+
+  function automatic logic [143:0] noise();
+    logic [159:0] bits;
+    bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    return bits[143:0];
+  endfunction
+
+  // Random functional traffic; out-of-range addresses only where the mux
+  // must already ignore them
+  task automatic drive_fn();
+    bit wild;
+    int row;
+    wild = test_mode && tm_prev;
+    row = $urandom_range(ROWS - 1);
+    fn_ce = fn_force || ($urandom_range(99) < 50);
+    fn_we = coin();
+    fn_addr = wild ? ADDR_W_MAX'($urandom) :
+        ADDR_W_MAX'(pack_addr($urandom_range(BANKS - 1), row, $urandom_range(COLMUX - 1)));
+    fn_wdata = noise();
+    fn_wmask = noise();
+    fn_directed = fn_fixed;
+    if (fn_fixed) begin
+      fn_ce = 1'b1;
+      fn_we = fn_cmd.fn_we;
+      fn_addr = ADDR_W_MAX'(fn_cmd.fn_addr);
+      fn_wdata = fn_cmd.fn_data;
+      fn_wmask = '1;
+    end
+    fn_force = 1'b0;
+    fn_fixed = 1'b0;
+    tm_prev  = test_mode;
+  endtask
+
+  task automatic drive(input slot_t s, input bit mem_member, input bit live, input int bank,
+                       input int row, input int col);
+    int t;
+    port_exp_t pe;
+    @(negedge clk);
+    t = cyc;
+    rst_n = want_rst_n;
+    test_mode = want_test_mode;
+    slot = s;
+    member = mem_member;
+    drive_fn();
+    if (mem_member && live && s.kind != OP_IDLE) begin
+      pe.valid = 1'b1;
+      pe.we = (s.kind == OP_WRITE);
+      pe.cmp = (s.kind == OP_READ);
+      pe.addr = pack_addr(bank, row, col);
+      pe.data = ref_bg(s.bg, s.pol, bank, row, col);
+      pe.wmask = BYTE_WRITE ? (width_mask & byte_bits(tb_byte_mask)) : width_mask;
+      pe.fields = '0;
+      pe.fields.bank = BANK_W_MAX'(bank);
+      pe.fields.row = ROW_W_MAX'(row);
+      pe.fields.col = COL_W_MAX'(col);
+      pe.tag = s.tag;
+      pe.bg = s.bg;
+      port_ring[(t+MEM_LAT)%RING] = pe;
+    end
+    if (s.clear) cmp_ring[(t+FLAG_LAT)%RING].clear = 1'b1;
+  endtask
+
+  // Idle slot with noise in every field that an idle slot leaves open
+  function automatic slot_t idle_slot(input bit clear);
+    slot_t s;
+    logic [95:0] bits;
+    bits = {$urandom, $urandom, $urandom};
+    s = clear ? SLOT_IDLE : bits[$bits(slot_t)-1:0];
+    s.kind = OP_IDLE;
+    s.first = 1'b0;
+    s.advance = 1'b0;
+    s.clear = clear;
+    return s;
+  endfunction
+
+  // Command in progress: element position (k, op j, hammer repeat h) or cycles left
+  cmd_t cur;
+  bit   cur_valid;
+  int   cur_k;
+  int   cur_j;
+  int   cur_h;
+  int   cur_left;
+  bit   cur_first;
+
+  // Slot of the next cycle from the command in progress; last is set on the
+  // final slot of a command
+  function automatic void next_slot(output slot_t s, output bit mem_member, output bit live,
+                                    output int bank, output int row, output int col,
+                                    output bit last);
+    int reps;
+    s = idle_slot(1'b0);
+    mem_member = member;
+    live = 1'b0;
+    bank = 0;
+    row = 0;
+    col = 0;
+    last = 1'b0;
+    while (!cur_valid && cmd_q.size() != 0) begin
+      cur = cmd_q.pop_front();
+      cur_valid = 1'b1;
+      cur_k = 0;
+      cur_j = 0;
+      cur_h = 0;
+      cur_first = 1'b1;
+      cur_left = (cur.kind == CMD_IDLE || cur.kind == CMD_RESET) ? cur.count : 1;
+      // an empty command ends without a slot
+      if ((cur.kind == CMD_ELEMENT && cur.e.length == 0) || cur_left == 0) begin
+        cur_valid = 1'b0;
+        finish_command();
+      end
+    end
+    if (!cur_valid) return;
+
+    mem_member = cur.mem_member;
+    if (cur.kind == CMD_ELEMENT) begin
+      mem_member = cur.e.mem_member;
+      if ($urandom_range(99) < hold_pct) return;
+      ref_addr(cur.e.mode, cur.e.order, cur.e.dir, cur.e.pow_bit, cur_k, live, bank, row, col);
+      reps = (cur.e.ops[cur_j].kind == OP_WRITE) ? cur.e.hammer + 1 : 1;
+      s = SLOT_IDLE;
+      s.kind = cur.e.ops[cur_j].kind;
+      s.pol = cur.e.ops[cur_j].pol;
+      s.first = cur_first;
+      s.advance = (cur_j == cur.e.last_op) && (cur_h == reps - 1);
+      s.dir = cur.e.dir;
+      s.order = cur.e.order;
+      s.mode = cur.e.mode;
+      s.pow_bit = 4'(cur.e.pow_bit);
+      s.bg = cur.e.bg;
+      s.tag = '{pc: PC_W'(cur.e.pc), op: OP_IDX_W'(cur_j), iter: ITER_W'(cur.e.iter)};
+      cur_first = 1'b0;
+      cur_h++;
+      if (cur_h == reps) begin
+        cur_h = 0;
+        cur_j++;
+        if (cur_j > cur.e.last_op) begin
+          cur_j = 0;
+          cur_k++;
+        end
+      end
+      last = (cur_k == cur.e.length);
+    end else begin
+      case (cur.kind)
+        CMD_CLEAR: s = idle_slot(1'b1);
+        CMD_RESET: begin
+          want_rst_n = 1'b0;
+          want_test_mode = 1'b0;
+        end
+        CMD_FN: begin
+          fn_cmd   = cur;
+          fn_fixed = 1'b1;
+        end
+        default:   ;
+      endcase
+      cur_left--;
+      last = (cur_left == 0);
+    end
+  endfunction
+
+  function automatic void finish_command();
+    if (cur.kind == CMD_RESET) begin
+      want_rst_n = 1'b1;
+      want_test_mode = cur.test_mode_after;
+      fn_force = 1'b1;
+    end
+    pending--;
+  endfunction
+
+  initial begin : executor
+    slot_t s;
+    bit mem_member;
+    bit live;
+    int bank;
+    int row;
+    int col;
+    bit last;
+    cur_valid = 1'b0;
+    forever begin
+      next_slot(s, mem_member, live, bank, row, col, last);
+      drive(s, mem_member, live, bank, row, col);
+      if (last) begin
+        cur_valid = 1'b0;
+        finish_command();
+      end
+    end
+  end
+
+  // COMMANDS
+  function automatic cmd_t command(input cmd_kind_e kind);
+    /* verilator no_inline_task */
+    cmd_t c;
+    c.kind = kind;
+    c.count = 0;
+    c.mem_member = 1'b1;
+    c.test_mode_after = 1'b0;
+    c.fn_we = 1'b0;
+    c.fn_addr = 0;
+    c.fn_data = '0;
+    return c;
+  endfunction
+
+  function automatic void push(input cmd_t c);
+    cmd_q.push_back(c);
+    pending++;
+  endfunction
+
+  function automatic void push_element(input elem_t e);
+    cmd_t c;
+    c   = command(CMD_ELEMENT);
+    c.e = e;
+    push(c);
+  endfunction
+
+  function automatic void push_idle(input int count);
+    cmd_t c;
+    c = command(CMD_IDLE);
+    c.count = count;
+    c.mem_member = member;
+    push(c);
+  endfunction
+
+  function automatic void push_clear(input bit mem_member);
+    cmd_t c;
+    c = command(CMD_CLEAR);
+    c.mem_member = mem_member;
+    push(c);
+  endfunction
+
+  function automatic void push_reset(input int count, input bit test_mode_after);
+    cmd_t c;
+    c = command(CMD_RESET);
+    c.count = count;
+    c.test_mode_after = test_mode_after;
+    push(c);
+  endfunction
+
+  function automatic void push_fn(input bit we, input int addr, input logic [143:0] data);
+    cmd_t c;
+    c = command(CMD_FN);
+    c.fn_we = we;
+    c.fn_addr = addr;
+    c.fn_data = data;
+    push(c);
+  endfunction
+
+  task automatic sync();
+    wait (pending == 0);
+  endtask
+
+  task automatic idle_cycles(input int n);
+    push_idle(n);
+    sync();
+  endtask
+
+  task automatic drain();
+    idle_cycles(FLAG_LAT + 4);
+  endtask
+
+  // ELEMENTS
+  function automatic int own_length(input addr_mode_e mode);
+    return (mode == AM_LINEAR) ? DEPTH : WORDS;
+  endfunction
+
+  function automatic op_t op(input op_kind_e kind, input bit pol);
+    /* verilator no_inline_task */
+    return '{kind: kind, pol: pol};
+  endfunction
+
+  function automatic elem_t element(input addr_mode_e mode, input bit order, input bit dir,
+                                    input int pow_bit, input int length);
+    /* verilator no_inline_task */
+    elem_t e;
+    e.mode = mode;
+    e.order = order;
+    e.dir = dir;
+    e.pow_bit = pow_bit;
+    e.last_op = 0;
+    for (int j = 0; j < MAX_OPS; j++) e.ops[j] = op(OP_IDLE, 1'b0);
+    e.hammer = 0;
+    e.length = length;
+    e.bg = '{pattern: PAT_SOLID, walk: '0, lfsr: '0};
+    e.mem_member = 1'b1;
+    e.pc = $urandom_range(63);
+    e.iter = $urandom_range(255);
+    return e;
+  endfunction
+
+  function automatic elem_t with_ops(input elem_t base, input op_t op0,
+                                     input op_t op1 = '{kind: OP_IDLE, pol: 1'b0},
+                                     input int last_op = 0);
+    /* verilator no_inline_task */
+    elem_t e;
+    e = base;
+    e.ops[0] = op0;
+    e.ops[1] = op1;
+    e.last_op = last_op;
+    return e;
+  endfunction
+
+  // Write, then read and write the inverse, then optionally read back
+  function automatic void push_march3(input addr_mode_e mode, input bit order, input bit dir,
+                                      input int pow_bit, input int length, input bg_t bg,
+                                      input bit pol, input bit third);
+    elem_t e;
+    e = element(mode, order, dir, pow_bit, length);
+    e.bg = bg;
+    push_element(with_ops(e, op(OP_WRITE, pol)));
+    e.dir = !dir;
+    push_element(with_ops(e, op(OP_READ, pol), op(OP_WRITE, !pol), 1));
+    if (third) begin
+      e.dir   = dir;
+      e.order = !order;
+      push_element(with_ops(e, op(OP_READ, !pol)));
+    end
+  endfunction
+
+  function automatic void push_march_c(input int length);
+    elem_t e;
+    e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+    push_element(with_ops(e, op(OP_WRITE, 1'b0)));
+    push_element(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+    push_element(with_ops(e, op(OP_READ, 1'b1), op(OP_WRITE, 1'b0), 1));
+    e.dir = 1'b1;
+    push_element(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+    push_element(with_ops(e, op(OP_READ, 1'b1), op(OP_WRITE, 1'b0), 1));
+    e.dir = 1'b0;
+    push_element(with_ops(e, op(OP_READ, 1'b0)));
+  endfunction
+
+  function automatic bg_t random_bg();
+    /* verilator no_inline_task */
+    bg_t bg;
+    bg.pattern = pattern_e'($urandom_range(7));
+    bg.walk = WALK_W'($urandom_range(WIDTH + 2));
+    bg.lfsr = $urandom;
+    return bg;
+  endfunction
+
+  function automatic bg_t solid_bg();
+    /* verilator no_inline_task */
+    return '{pattern: PAT_SOLID, walk: '0, lfsr: '0};
+  endfunction
+
+  function automatic int random_word();
+    return
+        pack_addr($urandom_range(BANKS - 1), $urandom_range(ROWS - 1), $urandom_range(COLMUX - 1));
+  endfunction
+
+  // CASE BOOKKEEPING
+  string case_name;
+
+  task automatic begin_case(input string name);
+    sync();
+    case_name = name;
+    case_errors = errors;
+    flags_seen = 0;
+    test_accesses = 0;
+  endtask
+
+  // The directed check is evaluated by the caller after a drain
+  task automatic end_case(input bit extra_ok = 1'b1);
+    drain();
+    if (errors == case_errors && extra_ok) begin
+      passed++;
+      $display("PASS %s", case_name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d mismatches, directed check %s)", case_name, errors - case_errors,
+               extra_ok ? "passed" : "failed");
+    end
+  endtask
+
+  task automatic enter_test_mode();
+    want_test_mode = 1'b1;
+    idle_cycles(2);
+    push_clear(1'b1);
+  endtask
+
+  task automatic set_byte_mask(input logic [17:0] mask);
+    drain();
+    tb_byte_mask = mask;
+    byte_mask = mask;
+    idle_cycles(2);
+  endtask
+
+  // TESTS
+  int pow_list[$];
+
+  initial begin : tests
+    void'($urandom(SEED + INST_IDX * 7919));
+    width_mask = '0;
+    for (int b = 0; b < WIDTH; b++) width_mask[b] = 1'b1;
+    for (int a = 0; a < WORDS; a++) begin
+      gold[a] = noise() & width_mask;
+      u_mem.mem[a] = gold[a];
+    end
+    clear_rings();
+    for (int i = 0; i < RING; i++) fn_ring[i].valid = 1'b0;
+    cyc = 0;
+    check_en = 1'b0;
+    first_checked = 1'b0;
+    exp_tm = 1'b0;
+    exp_count = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    hold_pct = 0;
+    pending = 0;
+    tm_prev = 1'b0;
+    tb_byte_mask = '1;
+    byte_mask = '1;
+    test_mode = 1'b0;
+    want_test_mode = 1'b0;
+    fn_force = 1'b0;
+    fn_fixed = 1'b0;
+    fn_directed = 1'b0;
+    fn_ce = 1'b0;
+    fn_we = 1'b0;
+    fn_addr = '0;
+    fn_wdata = '0;
+    fn_wmask = '0;
+    member = 1'b0;
+    slot = SLOT_IDLE;
+    rst_n = 1'b0;
+    want_rst_n = 1'b0;
+    $display(
+        "instance %0d: %0d x %0d, %0d banks x %0d rows x %0d columns, read latency %0d, ecc %0d, byte write %0d",
+        INST_IDX, DEPTH, WIDTH, BANKS, ROWS, COLMUX, RL, ECC, BYTE_WRITE);
+
+    // functional path in reset, then out of reset with an access in the first cycle
+    begin_case("functional port in reset");
+    push_reset(100, 1'b0);
+    end_case();
+    begin_case("functional port after reset");
+    idle_cycles(100);
+    end_case();
+
+    // address orders on this shape
+    hold_pct = 5;
+    enter_test_mode();
+    pow_list = {};
+    for (int i = 0; i < 16; i++) begin
+      if (WORDS <= 2048 || i <= 1 || i == AW / 2 || i == AW - 1 || i == AW || i == 15)
+        pow_list.push_back(i);
+    end
+    for (int order = 0; order < 2; order++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        bg_t bg;
+        bg = '{pattern: PAT_ADDR_UNIQUE, walk: '0, lfsr: '0};
+        begin_case($sformatf("linear order %0d dir %0d", order, dir));
+        push_march3(AM_LINEAR, order[0], dir[0], 0, DEPTH + $urandom_range(40), bg, coin(),
+                    WORDS <= 16384);
+        end_case();
+        begin_case($sformatf("complement order %0d dir %0d", order, dir));
+        push_march3(AM_COMPLEMENT, order[0], dir[0], 0, WORDS * (coin() + 1), bg, coin(),
+                    WORDS <= 16384);
+        end_case();
+        foreach (pow_list[i]) begin
+          begin_case($sformatf("2^i order %0d dir %0d i %0d", order, dir, pow_list[i]));
+          push_march3(AM_POW2, order[0], dir[0], pow_list[i], WORDS, bg, coin(), 1'b0);
+          end_case();
+        end
+      end
+    end
+
+    // idle after own last address while the element goes on
+    hold_pct = 0;
+    begin
+      elem_t e;
+      e = with_ops(element(AM_LINEAR, 1'b0, 1'b1, 0, DEPTH + 100), op(OP_READ_NCMP, 1'b0));
+      begin_case("idle after last address, linear down");
+      push_element(e);
+      drain();
+      end_case(test_accesses == DEPTH);
+      e = with_ops(element(AM_POW2, 1'b1, 1'b0, 1, 2 * WORDS), op(OP_READ_NCMP, 1'b0));
+      begin_case("idle after last address, 2^1 row fast up");
+      push_element(e);
+      drain();
+      end_case(test_accesses == DEPTH);
+    end
+
+    // non-member slots leave the memory and the counters alone
+    begin
+      elem_t e;
+      e = with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH), op(OP_WRITE, 1'b1));
+      e.mem_member = 1'b0;
+      begin_case("non-member element");
+      push_clear(1'b0);
+      push_element(e);
+      drain();
+      end_case(test_accesses == 0);
+    end
+
+    // every background through this instance's scramble tables
+    hold_pct = 3;
+    for (int p = 0; p < NUM_PATTERNS; p++) begin
+      int variants;
+      variants = (p == int'(PAT_WALK_ONES) || p == int'(PAT_WALK_ZEROS)) ? 4 : (p == int'(PAT_LFSR) ? 2 : 1);
+      for (int v = 0; v < variants; v++) begin
+        bg_t bg;
+        bg.pattern = pattern_e'(p);
+        case (v)
+          0: bg.walk = '0;
+          1: bg.walk = WALK_W'(WIDTH - 1);
+          2: bg.walk = WALK_W'($urandom_range(WIDTH - 1));
+          default: bg.walk = WALK_W'(WIDTH + $urandom_range(255 - WIDTH));
+        endcase
+        bg.lfsr = $urandom;
+        begin_case($sformatf("background %s walk %0d", bg.pattern.name(), bg.walk));
+        // Large shapes run the three elements upward over the first 4096 words
+        if (DEPTH > 8192) begin
+          elem_t e;
+          e = element(AM_LINEAR, 1'b0, 1'b0, 0, 4096);
+          e.bg = bg;
+          push_element(with_ops(e, op(OP_WRITE, 1'b0)));
+          push_element(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+          push_element(with_ops(e, op(OP_READ, 1'b1)));
+        end else begin
+          push_march3(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH, bg, coin(), 1'b1);
+        end
+        drain();
+        end_case(flags_seen == 0);
+      end
+    end
+
+    // byte masks, with one fault in an active byte and one in a masked byte
+    for (int m = 0; m < 3; m++) begin
+      logic [17:0] mask;
+      int active;
+      int inactive;
+      int addr;
+      mask = (m == 0) ? 18'h2AAAA : 18'($urandom);
+      if (m == 2) mask = '0;
+      active   = -1;
+      inactive = -1;
+      for (int j = 0; j < (WIDTH + 7) / 8; j++) begin
+        if (mask[j] && active < 0) active = j;
+        if (!mask[j] && inactive < 0) inactive = j;
+      end
+      set_byte_mask(mask);
+      addr = random_word();
+      if (active >= 0) u_mem.add_stuck(addr, active * 8 + ((WIDTH - active * 8 > 3) ? 3 : 0), 1'b1);
+      if (inactive >= 0) u_mem.add_stuck(addr, inactive * 8, 1'b1);
+      begin_case($sformatf("byte mask %05h", mask));
+      push_clear(1'b1);
+      push_march3(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH, solid_bg(), 1'b0, 1'b1);
+      drain();
+      end_case((active >= 0) ? (flags_seen > 0) : (flags_seen == 0));
+      u_mem.clear_faults();
+    end
+    set_byte_mask('1);
+
+    // ECC hides a single-bit fault in functional mode, the bypass shows it in test
+    if (ECC) begin
+      int addr;
+      int bit_idx;
+      logic [143:0] word;
+      elem_t e;
+      addr = random_word();
+      bit_idx = $urandom_range(WIDTH - 1);
+      word = noise() & width_mask;
+      word[bit_idx] = 1'b1;
+      u_mem.add_stuck(addr, bit_idx, 1'b0);
+      drain();
+      want_test_mode = 1'b0;
+      idle_cycles(3);
+      begin_case("ecc corrects in functional mode");
+      push_fn(1'b1, addr, word);
+      push_fn(1'b0, addr, '0);
+      drain();
+      end_case(fn_seen == word);
+      enter_test_mode();
+      begin_case("ecc bypass exposes the fault in test mode");
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH);
+      push_element(with_ops(e, op(OP_WRITE, 1'b1)));
+      push_element(with_ops(e, op(OP_READ, 1'b1)));
+      drain();
+      end_case(
+          flags_seen == 1 && last_flag_addr == addr && last_flag_bits == (144'(1) << bit_idx)
+               && fail_count == 1);
+      u_mem.clear_faults();
+    end
+
+    // March C- against random stuck-at faults, with hold gaps
+    hold_pct = 10;
+    for (int f = 0; f < 3; f++) u_mem.add_stuck(random_word(), $urandom_range(WIDTH - 1), coin());
+    begin_case("march c- with stuck-at faults");
+    push_clear(1'b1);
+    push_march_c(DEPTH);
+    drain();
+    end_case(flags_seen > 0);
+    u_mem.clear_faults();
+
+    // hammer writes, idle and non-comparing operations inside an element
+    hold_pct = 5;
+    for (int r = 0; r < 4; r++) begin
+      elem_t e;
+      e = element(addr_mode_e'($urandom_range(2)), coin(), coin(), $urandom_range(15), 0);
+      e.length = own_length(e.mode) + ((r == 0) ? 0 : $urandom_range(20));
+      if (DEPTH > 8192) e.length = 3000;
+      e.bg = random_bg();
+      e.hammer = $urandom_range(3);
+      e.last_op = 4;
+      e.ops[0] = op(OP_WRITE, 1'b1);
+      e.ops[1] = op(OP_READ, 1'b1);
+      e.ops[2] = op(OP_IDLE, 1'b0);
+      e.ops[3] = op(OP_READ_NCMP, 1'b0);
+      e.ops[4] = op(OP_READ, 1'b1);
+      begin_case($sformatf("hammer %0d with idle and no-compare ops, %s", e.hammer, e.mode.name()));
+      push_element(e);
+      drain();
+      end_case(flags_seen == 0);
+    end
+
+    // saturating fail counter and clear from a non-member slot
+    hold_pct = 0;
+    begin
+      elem_t e;
+      int reads;
+      int count_full;
+      int count_cleared;
+      begin_case("fail counter saturates and clears");
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH);
+      push_element(with_ops(e, op(OP_WRITE, 1'b0)));
+      drain();
+      // Every read from here on returns the inverse of the stored word
+      u_mem.set_garbage(1'b1);
+      push_clear(1'b0);
+      e = with_ops(e, op(OP_READ, 1'b0));
+      reads = 0;
+      while (reads < 65536 + 8) begin
+        push_element(e);
+        reads += DEPTH;
+      end
+      drain();
+      count_full = int'(fail_count);
+      push_clear(1'b0);
+      drain();
+      count_cleared = int'(fail_count);
+      u_mem.set_garbage(1'b0);
+      end_case(count_full == 65535 && count_cleared == 0 && flags_seen >= 65536);
+    end
+
+    // reset in mid-element, then a slot or a functional access in the first cycle after it
+    hold_pct = 2;
+    for (int r = 0; r < 4; r++) begin
+      elem_t e;
+      begin_case(
+          r[0] ? "reset in mid-element, functional access first" :
+                        "reset in mid-element, test slot first");
+      push_clear(1'b1);
+      e = element(AM_LINEAR, coin(), coin(), 0,
+                  1 + $urandom_range((DEPTH > 200) ? 200 : DEPTH - 1));
+      push_element(with_ops(e, op(OP_WRITE, 1'b0), op(OP_READ, 1'b0), 1));
+      push_reset(1 + $urandom_range(2), !r[0]);
+      if (r[0]) begin
+        push_idle(3);
+        sync();
+        want_test_mode = 1'b1;
+        idle_cycles(2);
+      end
+      e = element(AM_COMPLEMENT, coin(), coin(), 0, WORDS);
+      push_element(with_ops(e, op(OP_WRITE, 1'b1), op(OP_READ, 1'b1), 1));
+      drain();
+      end_case(flags_seen == 0);
+    end
+
+    // random elements over the memory as the earlier cases left it
+    hold_pct = 5;
+    for (int r = 0; r < ((WORDS <= 4096) ? 12 : 3); r++) begin
+      elem_t e;
+      e = element(addr_mode_e'($urandom_range(2)), coin(), coin(), $urandom_range(15), 0);
+      e.length = own_length(e.mode) * (($urandom_range(3) == 0) ? 2 : 1);
+      if (DEPTH > 8192) e.length = 4096;
+      e.bg = random_bg();
+      e.mem_member = ($urandom_range(5) != 0);
+      e.hammer = int'(coin());
+      e.last_op = $urandom_range(MAX_OPS - 1);
+      for (int j = 0; j <= e.last_op; j++) e.ops[j] = op(op_kind_e'($urandom_range(3)), coin());
+      if (coin()) u_mem.add_stuck(random_word(), $urandom_range(WIDTH - 1), coin());
+      set_byte_mask(($urandom_range(2) == 0) ? 18'($urandom) : '1);
+      begin_case($sformatf("random element %0d, %s, %0d ops", r, e.mode.name(), e.last_op + 1));
+      push_clear(coin());
+      push_element(e);
+      end_case();
+      u_mem.clear_faults();
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// Test wrapper of one SRAM instance: slot decode, stimulus, mux and compare.
+module cmb_wrapper
+  import cmb_pkg::*;
+#(
+    parameter int unsigned INST_IDX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_por_n,
+
+    // slot broadcast
+    input slot_t        i_slot,
+    input logic         i_member,
+    input logic         i_test_mode,
+    input logic  [17:0] i_byte_mask,
+
+    // results
+    output logic                       o_fail_flag,
+    output logic                       o_hold_req,
+    output logic      [FAIL_CNT_W-1:0] o_fail_count,
+    output logic                       o_cmp_valid,
+    output logic      [DATA_W_MAX-1:0] o_cmp_bits,
+    output mem_addr_t                  o_cmp_addr,
+    output tag_t                       o_cmp_tag,
+    output bg_t                        o_cmp_bg,
+
+    // memory port
+    output logic                  o_mem_ce,
+    output logic                  o_mem_we,
+    output logic [ADDR_W_MAX-1:0] o_mem_addr,
+    output logic [DATA_W_MAX-1:0] o_mem_wdata,
+    output logic [DATA_W_MAX-1:0] o_mem_wmask,
+    output logic                  o_mem_ecc_bypass,
+    input  logic [DATA_W_MAX-1:0] i_mem_rdata,
+
+    // functional port
+    input  logic                  i_fn_ce,
+    input  logic                  i_fn_we,
+    input  logic [ADDR_W_MAX-1:0] i_fn_addr,
+    input  logic [DATA_W_MAX-1:0] i_fn_wdata,
+    input  logic [DATA_W_MAX-1:0] i_fn_wmask,
+    output logic [DATA_W_MAX-1:0] o_fn_rdata,
+
+    output logic         o_test_mode,
+    output repair_word_t o_repair
+);
+
+  // INSTANCE SHAPE
+  localparam inst_cfg_t CFG = cmb_cfg_pkg::INST[INST_IDX];
+  localparam int unsigned BANKS = int'(CFG.banks);
+  localparam int unsigned ROWS = int'(CFG.rows);
+  localparam int unsigned COLMUX = int'(CFG.colmux);
+  localparam int unsigned WIDTH = int'(CFG.width);
+  localparam int unsigned READ_LAT = int'(CFG.read_lat);
+  localparam bit ECC = CFG.ecc;
+  localparam bit BYTE_WRITE = CFG.byte_write;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned COL_W = $clog2(COLMUX);
+  localparam int unsigned AW = BANK_W + ROW_W + COL_W;
+  localparam int unsigned NUM_BYTES = DATA_W_MAX / 8;
+
+  // Every wrapper pads its receive stage up to the largest read latency, so
+  // all results leave WRAP_FLAG_LAT cycles after the slot arrives.
+  localparam int unsigned RCV_STAGES = 1 + MAX_READ_LAT - READ_LAT;
+
+  function automatic logic [DATA_W_MAX-1:0] width_mask();
+    logic [DATA_W_MAX-1:0] mask;
+    mask = '0;
+    for (int unsigned b = 0; b < WIDTH; b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic [ADDR_W_MAX-1:0] addr_mask();
+    logic [ADDR_W_MAX-1:0] mask;
+    mask = '0;
+    for (int b = 0; b < int'(AW); b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = width_mask();
+  localparam logic [ADDR_W_MAX-1:0] ADDR_MASK = addr_mask();
+
+  function automatic logic [DATA_W_MAX-1:0] byte_bits(input logic [NUM_BYTES-1:0] mask);
+    logic [DATA_W_MAX-1:0] bits;
+    for (int unsigned b = 0; b < DATA_W_MAX; b++) bits[b] = mask[b>>3];
+    return bits;
+  endfunction
+
+  function automatic logic [ADDR_W_MAX-1:0] pack(input mem_addr_t fields);
+    logic [ADDR_W_MAX-1:0] packed_addr;
+    packed_addr = '0;
+    for (int b = 0; b < int'(COL_W); b++) packed_addr[b] = fields.col[b];
+    for (int b = 0; b < int'(ROW_W); b++) packed_addr[COL_W+b] = fields.row[b];
+    for (int b = 0; b < int'(BANK_W); b++) packed_addr[COL_W+ROW_W+b] = fields.bank[b];
+    return packed_addr;
+  endfunction
+
+  // MODE AND MASK REGISTERS
+  logic test_mode_r;
+  logic [NUM_BYTES-1:0] byte_mask_r;
+  logic [DATA_W_MAX-1:0] byte_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      test_mode_r <= 1'b0;
+      byte_mask_r <= '1;
+    end else begin
+      test_mode_r <= i_test_mode;
+      byte_mask_r <= i_byte_mask;
+    end
+  end
+
+  assign byte_bits_r = byte_bits(byte_mask_r);
+
+  // RECEIVE
+  slot_t rcv_slot_r  [RCV_STAGES];
+  logic  rcv_member_r[RCV_STAGES];
+  slot_t rcv_slot;
+  logic  rcv_member;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned i = 0; i < RCV_STAGES; i++) begin
+        rcv_slot_r[i]   <= SLOT_IDLE;
+        rcv_member_r[i] <= 1'b0;
+      end
+    end else begin
+      rcv_slot_r[0]   <= i_slot;
+      rcv_member_r[0] <= i_member;
+      for (int unsigned i = 1; i < RCV_STAGES; i++) begin
+        rcv_slot_r[i]   <= rcv_slot_r[i-1];
+        rcv_member_r[i] <= rcv_member_r[i-1];
+      end
+    end
+  end
+
+  assign rcv_slot   = rcv_slot_r[RCV_STAGES-1];
+  assign rcv_member = rcv_member_r[RCV_STAGES-1];
+
+  // DECODE
+  mem_addr_t dec_addr_nxt;
+  logic      dec_live;
+  op_kind_e  dec_kind_r;
+  logic      dec_clear_r;
+  mem_addr_t dec_addr_r;
+  bg_t       dec_bg_r;
+  logic      dec_pol_r;
+  tag_t      dec_tag_r;
+
+  cmb_wrap_addr #(
+      .INST_IDX(INST_IDX)
+  ) u_addr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (rcv_member),
+      .i_first  (rcv_slot.first),
+      .i_advance(rcv_slot.advance),
+      .i_dir    (rcv_slot.dir),
+      .i_order  (rcv_slot.order),
+      .i_mode   (rcv_slot.mode),
+      .i_pow_bit(rcv_slot.pow_bit),
+      .o_addr   (dec_addr_nxt),
+      .o_live   (dec_live)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_kind_r  <= OP_IDLE;
+      dec_clear_r <= 1'b0;
+    end else begin
+      dec_kind_r  <= (rcv_member && dec_live) ? rcv_slot.kind : OP_IDLE;
+      dec_clear_r <= rcv_slot.clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_addr_r <= dec_addr_nxt;
+    dec_bg_r   <= rcv_slot.bg;
+    dec_pol_r  <= rcv_slot.pol;
+    dec_tag_r  <= rcv_slot.tag;
+  end
+
+  // STIMULUS
+  logic      [DATA_W_MAX-1:0] bg_data;
+  logic                       stim_ce_r;
+  logic                       stim_we_r;
+  logic                       stim_cmp_r;
+  logic                       stim_clear_r;
+  logic      [ADDR_W_MAX-1:0] stim_addr_r;
+  logic      [DATA_W_MAX-1:0] stim_wdata_r;
+  logic      [DATA_W_MAX-1:0] stim_wmask_r;
+  mem_addr_t                  stim_fields_r;
+  bg_t                        stim_bg_r;
+  logic                       stim_pol_r;
+  tag_t                       stim_tag_r;
+
+  cmb_wrap_bg #(
+      .INST_IDX(INST_IDX)
+  ) u_wdata (
+      .i_bg  (dec_bg_r),
+      .i_pol (dec_pol_r),
+      .i_addr(dec_addr_r),
+      .o_data(bg_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stim_ce_r    <= 1'b0;
+      stim_we_r    <= 1'b0;
+      stim_cmp_r   <= 1'b0;
+      stim_clear_r <= 1'b0;
+    end else begin
+      stim_ce_r    <= (dec_kind_r != OP_IDLE);
+      stim_we_r    <= (dec_kind_r == OP_WRITE);
+      stim_cmp_r   <= (dec_kind_r == OP_READ);
+      stim_clear_r <= dec_clear_r;
+    end
+  end
+
+  // Write data loads on writes only, to keep the wide stimulus quiet on reads
+  always_ff @(posedge i_clk) begin
+    stim_addr_r   <= pack(dec_addr_r);
+    stim_fields_r <= dec_addr_r;
+    stim_bg_r     <= dec_bg_r;
+    stim_pol_r    <= dec_pol_r;
+    stim_tag_r    <= dec_tag_r;
+    if (dec_kind_r == OP_WRITE) begin
+      stim_wdata_r <= bg_data;
+      stim_wmask_r <= BYTE_WRITE ? (byte_bits_r & WIDTH_MASK) : WIDTH_MASK;
+    end
+  end
+
+  // TEST AND FUNCTIONAL MUX
+  assign o_mem_ce = test_mode_r ? stim_ce_r : i_fn_ce;
+  assign o_mem_we = test_mode_r ? stim_we_r : i_fn_we;
+  assign o_mem_addr = test_mode_r ? stim_addr_r : (i_fn_addr & ADDR_MASK);
+  assign o_mem_wdata = test_mode_r ? stim_wdata_r : (i_fn_wdata & WIDTH_MASK);
+  assign o_mem_wmask = test_mode_r ? stim_wmask_r : (i_fn_wmask & WIDTH_MASK);
+  assign o_mem_ecc_bypass = ECC ? test_mode_r : 1'b0;
+  assign o_fn_rdata = i_mem_rdata;
+  assign o_test_mode = test_mode_r;
+
+  // COMPARE
+  cmb_wrap_cmp #(
+      .INST_IDX(INST_IDX)
+  ) u_cmp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmp       (stim_cmp_r),
+      .i_clear     (stim_clear_r),
+      .i_addr      (stim_fields_r),
+      .i_bg        (stim_bg_r),
+      .i_pol       (stim_pol_r),
+      .i_tag       (stim_tag_r),
+      .i_rdata     (i_mem_rdata),
+      .i_cmp_mask  (byte_bits_r & WIDTH_MASK),
+      .o_fail_flag (o_fail_flag),
+      .o_cmp_valid (o_cmp_valid),
+      .o_cmp_bits  (o_cmp_bits),
+      .o_cmp_addr  (o_cmp_addr),
+      .o_cmp_tag   (o_cmp_tag),
+      .o_cmp_bg    (o_cmp_bg),
+      .o_fail_count(o_fail_count)
+  );
+
+  // REPAIR AND FLOW CONTROL
+  // Soft repair and the fail FIFO are not part of this wrapper yet, so both
+  // outputs are tied off and i_por_n has no load.
+  logic unused_por;
+
+  assign unused_por = i_por_n;
+  assign o_hold_req = 1'b0;
+  assign o_repair   = '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_test_access_in_functional :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stim_ce_r |-> test_mode_r)
+  else $error("cmb_wrapper %0d: test access while in functional mode", INST_IDX);
+
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stim_we_r || stim_cmp_r) |-> (stim_ce_r && !(stim_we_r && stim_cmp_r)))
+  else $error("cmb_wrapper %0d: more than one access in a cycle", INST_IDX);
+
+  a_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (test_mode_r && o_mem_ce) |->
+      ((32'(stim_fields_r.row) < ROWS) && (32'(stim_fields_r.bank) < BANKS)
+        && (32'(stim_fields_r.col) < COLMUX)))
+  else $error("cmb_wrapper %0d: memory address out of range", INST_IDX);
+
+  a_write_data_in_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stim_we_r |-> (((stim_wdata_r | stim_wmask_r) & ~WIDTH_MASK) == '0))
+  else $error("cmb_wrapper %0d: write data above the instance width", INST_IDX);
+
+  a_flag_with_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail_flag |-> o_cmp_valid)
+  else $error("cmb_wrapper %0d: fail flag without a compare read", INST_IDX);
+`endif
+
+endmodule
