@@ -1,0 +1,522 @@
+#include "cmb_ref_model.h"
+
+#include <algorithm>
+#include <stdexcept>
+
+namespace cmb {
+
+// ENCODING
+
+static uint64_t field(uint64_t value, int lsb) { return value << lsb; }
+
+uint64_t element(bool down, bool row_fast, uint32_t mode, uint32_t pow_bit, const std::vector<Op>& ops,
+                 uint32_t hammer) {
+  if (ops.empty() || ops.size() > 8) throw std::invalid_argument("an element has one to eight ops");
+  uint64_t word = field(kElement, 44) | field(down, 43) | field(row_fast, 42) | field(mode & 3, 40) |
+                  field(pow_bit & 15, 36) | field(ops.size() - 1, 33) | field(hammer & 0xFF, 25);
+  for (size_t j = 0; j < ops.size(); j++) word |= field(((ops[j].kind & 3) << 1) | (ops[j].pol & 1), 3 * j);
+  return word;
+}
+
+uint64_t bg_begin(uint32_t pat_mask, uint32_t walk_last) {
+  return field(kBgBegin, 44) | field(pat_mask & 0xFF, 36) | field(walk_last & 0xFF, 28);
+}
+uint64_t bg_end() { return field(kBgEnd, 44); }
+uint64_t rep_begin(uint32_t count) { return field(kRepBegin, 44) | field(count & 0xFFFF, 28); }
+uint64_t rep_end() { return field(kRepEnd, 44); }
+uint64_t pause(uint32_t cycles) { return field(kPause, 44) | cycles; }
+uint64_t end() { return field(kEnd, 44); }
+
+// BUILT-IN ALGORITHMS
+
+const std::vector<std::vector<uint64_t>>& builtin_algorithms() {
+  static const std::vector<std::vector<uint64_t>> algorithms = [] {
+    const Op w0{kWrite, 0}, w1{kWrite, 1}, r0{kRead, 0}, r1{kRead, 1};
+    std::vector<std::vector<uint64_t>> a(4);
+
+    // March C-
+    a[0] = {element(false, false, kLinear, 0, {w0}),     element(false, false, kLinear, 0, {r0, w1}),
+            element(false, false, kLinear, 0, {r1, w0}), element(true, false, kLinear, 0, {r0, w1}),
+            element(true, false, kLinear, 0, {r1, w0}),  element(false, false, kLinear, 0, {r0}),
+            end()};
+
+    // March RAW
+    a[1] = {element(false, false, kLinear, 0, {w0}),
+            element(false, false, kLinear, 0, {r0, w0, r0, r0, w1, r1}),
+            element(false, false, kLinear, 0, {r1, w1, r1, r1, w0, r0}),
+            element(true, false, kLinear, 0, {r0, w0, r0, r0, w1, r1}),
+            element(true, false, kLinear, 0, {r1, w1, r1, r1, w0, r0}),
+            element(false, false, kLinear, 0, {r0}),
+            end()};
+
+    // Checkerboard
+    a[2] = {bg_begin(1u << kChecker),
+            element(false, false, kLinear, 0, {w0}),
+            element(false, false, kLinear, 0, {r0}),
+            element(false, false, kLinear, 0, {w1}),
+            element(false, false, kLinear, 0, {r1}),
+            bg_end(),
+            end()};
+
+    // Address decoder, 2^i over every address bit
+    a[3] = {element(false, false, kLinear, 0, {w0})};
+    for (uint32_t i = 0; i < 16; i++) {
+      a[3].push_back(element(false, false, kPow2, i, {r0, w1}));
+      a[3].push_back(element(true, false, kPow2, i, {r1, w0}));
+    }
+    a[3].push_back(end());
+    return a;
+  }();
+  return algorithms;
+}
+
+uint32_t lfsr_step(uint32_t value) {
+  bool msb = value >> 31;
+  value <<= 1;
+  return msb ? value ^ kLfsrTaps : value;
+}
+
+// ADDRESS SEQUENCES
+
+uint64_t own_length(const InstShape& shape, uint32_t mode) {
+  return mode == kLinear ? shape.depth : (uint64_t(1) << shape.aw());
+}
+
+int64_t element_address(const InstShape& shape, uint32_t mode, bool down, bool row_fast, uint32_t pow_bit,
+                        uint64_t k) {
+  uint64_t n = own_length(shape, mode);
+  if (k >= n) return -1;
+  uint64_t s = down ? n - 1 - k : k;
+
+  if (mode == kLinear) {
+    uint64_t bank, row, col;
+    if (!row_fast) {
+      col = s % shape.colmux;
+      row = (s / shape.colmux) % shape.rows;
+      bank = s / (uint64_t(shape.colmux) * shape.rows);
+    } else {
+      row = s % shape.rows;
+      col = (s / shape.rows) % shape.colmux;
+      bank = s / (uint64_t(shape.colmux) * shape.rows);
+    }
+    return shape.pack(static_cast<uint32_t>(bank), static_cast<uint32_t>(row), static_cast<uint32_t>(col));
+  }
+
+  uint32_t aw = shape.aw();
+  uint64_t all = (uint64_t(1) << aw) - 1;
+  uint64_t p;
+  if (mode == kComplement) {
+    p = (s & 1) ? (~(s >> 1) & all) : (s >> 1);
+  } else {
+    uint32_t i = pow_bit < aw ? pow_bit : 0;
+    p = aw == 0 ? 0 : (((s << i) | (s >> (aw - i))) & all);
+  }
+
+  uint32_t col_w = shape.col_w(), row_w = shape.row_w();
+  uint64_t bank, row, col;
+  if (!row_fast) {
+    col = p & ((uint64_t(1) << col_w) - 1);
+    row = (p >> col_w) & ((uint64_t(1) << row_w) - 1);
+  } else {
+    row = p & ((uint64_t(1) << row_w) - 1);
+    col = (p >> row_w) & ((uint64_t(1) << col_w) - 1);
+  }
+  bank = p >> (col_w + row_w);
+  if (row >= shape.rows || col >= shape.colmux || bank >= shape.banks) return -1;
+  return shape.pack(static_cast<uint32_t>(bank), static_cast<uint32_t>(row), static_cast<uint32_t>(col));
+}
+
+// BACKGROUNDS
+
+Bits background(const InstShape& shape, const Background& bg, uint32_t addr) {
+  Bits data;
+  uint32_t bank, row, col;
+  shape.unpack(addr, bank, row, col);
+  uint32_t width = std::min<uint32_t>(shape.width, 144);
+  uint32_t aw = shape.aw();
+  bool pr = row & 1;
+  for (uint32_t b = 0; b < width; b++) {
+    bool pc = (shape.colmux % 2 == 0) ? (shape.col_map[col] & 1) : ((shape.bit_map[b] ^ shape.col_map[col]) & 1);
+    bool v = false;
+    switch (bg.pattern) {
+      case kSolid: v = false; break;
+      case kChecker: v = pr ^ pc; break;
+      case kRowStripe: v = pr; break;
+      case kColStripe: v = pc; break;
+      case kWalkOnes: v = b == bg.walk; break;
+      case kWalkZeros: v = b != bg.walk; break;
+      case kAddrUnique: v = aw ? (addr >> (b % aw)) & 1 : false; break;
+      default: v = (bg.lfsr >> (b % 32)) & 1; break;
+    }
+    data.set(static_cast<int>(b), v);
+  }
+  return data;
+}
+
+// SCHEDULER
+
+std::vector<uint32_t> RefModel::form_groups(const std::vector<InstShape>& shapes, uint32_t inst_sel,
+                                            uint32_t budget, uint32_t* overweight) {
+  std::vector<uint32_t> groups;
+  std::vector<uint32_t> remaining;
+  uint32_t heavy = 0;
+  for (uint32_t i = 0; i < shapes.size() && i < 32; i++) {
+    if (!((inst_sel >> i) & 1)) continue;
+    remaining.push_back(i);
+    if (shapes[i].weight > budget) heavy |= uint32_t(1) << i;
+  }
+  while (!remaining.empty()) {
+    uint32_t mask = 0;
+    uint32_t first = remaining.front();
+    if ((heavy >> first) & 1) {
+      mask = uint32_t(1) << first;
+    } else {
+      uint32_t sum = 0;
+      for (uint32_t i : remaining) {
+        if ((heavy >> i) & 1) continue;
+        if (shapes[i].weight <= budget - sum) {
+          sum += shapes[i].weight;
+          mask |= uint32_t(1) << i;
+        }
+      }
+    }
+    groups.push_back(mask);
+    remaining.erase(std::remove_if(remaining.begin(), remaining.end(),
+                                   [mask](uint32_t i) { return (mask >> i) & 1; }),
+                    remaining.end());
+  }
+  if (overweight) *overweight = heavy;
+  return groups;
+}
+
+// RUN
+
+namespace {
+
+struct Frame {
+  bool bg = false;
+  uint32_t body = 0;
+  uint32_t remaining = 0;  // repeat iterations still to run
+  uint32_t pat_mask = 0;
+  uint32_t walk_last = 0;
+  uint32_t pattern = 0;
+  uint32_t walk = 0;
+  uint32_t iter = 0;
+};
+
+struct GroupRun {
+  const std::vector<InstShape>& shapes;
+  const std::vector<MemModel*>& mems;
+  const RunConfig& config;
+  RunOutcome& out;
+  const std::function<void(const FailEvent&)>& on_fail;
+  std::vector<uint32_t> members;
+  uint64_t& clock;
+  uint32_t& lfsr;
+  uint32_t err = kErrNone;
+  uint32_t steps = 0;  // own count of the group, checked against the budget
+
+  void sync(uint32_t i) {
+    MemModel& m = *mems[i];
+    if (m.cycle() < clock) m.idle(clock - m.cycle());
+  }
+
+  static uint32_t first_pattern(uint32_t mask, uint32_t from) {
+    for (uint32_t p = from; p < 8; p++)
+      if ((mask >> p) & 1) return p;
+    return 8;
+  }
+
+  Background current_bg(const std::vector<Frame>& stack, uint32_t& iter) const {
+    Background bg;
+    bg.lfsr = lfsr;
+    iter = 0;
+    for (auto it = stack.rbegin(); it != stack.rend(); ++it) {
+      if (!it->bg) continue;
+      bg.pattern = it->pattern;
+      bg.walk = it->walk;
+      iter = it->iter;
+      break;
+    }
+    return bg;
+  }
+
+  void run_element(uint64_t instr, uint32_t pc, const Background& bg, uint32_t iter) {
+    bool down = (instr >> 43) & 1;
+    bool row_fast = (instr >> 42) & 1;
+    uint32_t mode = (instr >> 40) & 3;
+    uint32_t pow_bit = (instr >> 36) & 15;
+    uint32_t last_op = (instr >> 33) & 7;
+    uint32_t hammer = (instr >> 25) & 0xFF;
+
+    uint64_t length = 0;
+    for (uint32_t i : members) length = std::max(length, own_length(shapes[i], mode));
+
+    // Per-member address lists and background tables
+    struct Member {
+      uint32_t inst;
+      std::vector<int32_t> addr;
+      std::vector<Bits> table;  // by (col, row parity) or a single word
+      bool by_addr = false;
+      Bits write_mask;
+      Bits compare_mask;
+    };
+    std::vector<Member> list;
+    for (uint32_t i : members) {
+      const InstShape& s = shapes[i];
+      Member m;
+      m.inst = i;
+      uint64_t n = own_length(s, mode);
+      m.addr.resize(n);
+      for (uint64_t k = 0; k < n; k++)
+        m.addr[k] = static_cast<int32_t>(element_address(s, mode, down, row_fast, pow_bit, k));
+      if (bg.pattern == kAddrUnique) {
+        m.by_addr = true;
+      } else if (bg.pattern == kChecker || bg.pattern == kRowStripe || bg.pattern == kColStripe) {
+        for (uint32_t col = 0; col < s.colmux; col++)
+          for (uint32_t pr = 0; pr < 2; pr++)
+            m.table.push_back(background(s, bg, s.pack(0, s.rows > 1 ? pr : 0, col)));
+      } else {
+        m.table.push_back(background(s, bg, 0));
+      }
+      int width = static_cast<int>(std::min<uint32_t>(s.width, 144));
+      Bits bytes;
+      for (int b = 0; b < width; b++) bytes.set(b, (config.byte_mask >> (b / 8)) & 1);
+      m.compare_mask = bytes;
+      m.write_mask = s.byte_write ? bytes : Bits::ones(width);
+      list.push_back(std::move(m));
+    }
+
+    auto data_of = [&](const Member& m, uint32_t addr) -> Bits {
+      const InstShape& s = shapes[m.inst];
+      if (m.by_addr) return background(s, bg, addr);
+      if (m.table.size() == 1) return m.table[0];
+      uint32_t bank, row, col;
+      s.unpack(addr, bank, row, col);
+      return m.table[col * 2 + (s.rows > 1 ? (row & 1) : 0)];
+    };
+
+    for (uint64_t k = 0; k < length; k++) {
+      for (uint32_t j = 0; j <= last_op; j++) {
+        uint32_t code = (instr >> (3 * j)) & 7;
+        uint32_t kind = code >> 1;
+        uint32_t pol = code & 1;
+        uint32_t issues = kind == kWrite ? hammer + 1 : 1;
+        for (uint32_t r = 0; r < issues; r++) {
+          for (auto& m : list) {
+            if (kind == kIdle || k >= m.addr.size() || m.addr[k] < 0) continue;
+            uint32_t addr = static_cast<uint32_t>(m.addr[k]);
+            const InstShape& s = shapes[m.inst];
+            int width = static_cast<int>(std::min<uint32_t>(s.width, 144));
+            Bits data = data_of(m, addr);
+            if (pol) data = ~data & Bits::ones(width);
+            sync(m.inst);
+            MemModel& mem = *mems[m.inst];
+            if (kind == kWrite) {
+              mem.write(addr, data, m.write_mask);
+            } else {
+              Bits got = mem.read(addr, true);
+              if (kind != kRead) continue;
+              Bits bad = (got ^ data) & m.compare_mask;
+              if (!bad.any()) continue;
+              out.inst_fail |= uint32_t(1) << m.inst;
+              if (out.fail_count[m.inst] < 0xFFFF) out.fail_count[m.inst]++;
+              if (on_fail) on_fail(FailEvent{m.inst, addr, bad, pc, j, iter, bg, out.slots});
+            }
+          }
+          out.slots++;
+          clock++;
+        }
+      }
+    }
+  }
+
+  void count() {
+    steps++;
+    if (out.steps != 0xFFFFFFFFu) out.steps++;
+  }
+
+  // Returns false when the run must stop (error)
+  bool run_program(const std::vector<uint64_t>& program, bool is_store, uint32_t tag_base) {
+    std::vector<Frame> stack;
+    uint32_t pc = 0;
+    for (;;) {
+      if (steps == config.step_budget) {
+        err = kErrStepBudget;
+        return false;
+      }
+      if (pc >= program.size() || (is_store && pc >= 64)) {
+        err = kErrPcRange;
+        return false;
+      }
+      uint64_t instr = program[pc];
+      uint32_t opcode = (instr >> 44) & 15;
+      switch (opcode) {
+        case kEnd:
+          count();
+          return true;
+
+        case kElement: {
+          if (((instr >> 40) & 3) == 3) {
+            err = kErrIllegal;
+            return false;
+          }
+          count();
+          uint32_t iter;
+          Background bg = current_bg(stack, iter);
+          run_element(instr, tag_base + pc, bg, iter);
+          pc++;
+          break;
+        }
+
+        case kBgBegin: {
+          uint32_t mask = (instr >> 36) & 0xFF;
+          if (mask == 0) {
+            err = kErrIllegal;
+            return false;
+          }
+          if (stack.size() == 4) {
+            err = kErrOverflow;
+            return false;
+          }
+          count();
+          Frame f;
+          f.bg = true;
+          f.body = pc + 1;
+          f.pat_mask = mask;
+          f.walk_last = (instr >> 28) & 0xFF;
+          f.pattern = first_pattern(mask, 0);
+          stack.push_back(f);
+          pc++;
+          break;
+        }
+
+        case kBgEnd: {
+          if (stack.empty() || !stack.back().bg) {
+            err = kErrUnderflow;
+            return false;
+          }
+          count();
+          lfsr = lfsr_step(lfsr);
+          Frame& f = stack.back();
+          bool walking = f.pattern == kWalkOnes || f.pattern == kWalkZeros;
+          if (walking && f.walk < f.walk_last) {
+            f.walk++;
+          } else {
+            f.walk = 0;
+            f.pattern = first_pattern(f.pat_mask, f.pattern + 1);
+          }
+          if (f.pattern < 8) {
+            f.iter++;
+            pc = f.body;
+          } else {
+            stack.pop_back();
+            pc++;
+          }
+          break;
+        }
+
+        case kRepBegin:
+          if (stack.size() == 4) {
+            err = kErrOverflow;
+            return false;
+          }
+          count();
+          {
+            Frame f;
+            f.body = pc + 1;
+            f.remaining = (instr >> 28) & 0xFFFF;
+            stack.push_back(f);
+          }
+          pc++;
+          break;
+
+        case kRepEnd:
+          if (stack.empty() || stack.back().bg) {
+            err = kErrUnderflow;
+            return false;
+          }
+          count();
+          if (stack.back().remaining > 0) {
+            stack.back().remaining--;
+            pc = stack.back().body;
+          } else {
+            stack.pop_back();
+            pc++;
+          }
+          break;
+
+        case kPause: {
+          count();
+          uint64_t cycles = (instr & 0xFFFFFFFFull) + 1;
+          clock += cycles;
+          out.pause_cycles += cycles;
+          pc++;
+          break;
+        }
+
+        default:
+          err = kErrIllegal;
+          return false;
+      }
+    }
+  }
+};
+
+}  // namespace
+
+RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& mems) {
+  RunOutcome out;
+  uint32_t n = static_cast<uint32_t>(shapes_.size());
+  out.fail_count.assign(n, 0);
+  if (mems.size() != n) throw std::invalid_argument("one memory per instance expected");
+
+  uint32_t all = n >= 32 ? 0xFFFFFFFFu : ((uint32_t(1) << n) - 1);
+  uint32_t sel = config.inst_sel & all;
+  out.groups = form_groups(shapes_, sel, config.toggle_budget & 0xFFFF, &out.overweight);
+  if (sel == 0) {
+    out.err_code = kErrNoInstance;
+    return out;
+  }
+
+  uint32_t src = config.mode & 3;
+  uint32_t alg = (config.mode >> 2) & 3;
+  if (src == 3) throw std::invalid_argument("ROM test runs are outside the reference model");
+
+  std::vector<std::vector<uint64_t>> programs;
+  if (src == 0) programs = builtin_algorithms();
+  else if (src == 1) programs = {builtin_algorithms()[alg]};
+  else programs = {std::vector<uint64_t>(config.ucode.begin(), config.ucode.end())};
+
+  uint64_t clock = 0;
+  for (auto* m : mems) clock = std::max(clock, m->cycle());
+  uint32_t lfsr = kLfsrSeed;
+
+  // Tag program counter of a built-in run is the entry of the concatenated ROM
+  std::vector<uint32_t> bases;
+  for (uint32_t a = 0, base = 0; a < 4; a++) {
+    bases.push_back(base);
+    base += static_cast<uint32_t>(builtin_algorithms()[a].size());
+  }
+  if (src == 1) bases = {bases[alg]};
+  if (src == 2) bases = {0};
+
+  for (uint32_t mask : out.groups) {
+    lfsr = kLfsrSeed;
+    GroupRun g{shapes_, mems, config, out, on_fail, {}, clock, lfsr};
+    for (uint32_t i = 0; i < n; i++)
+      if ((mask >> i) & 1) g.members.push_back(i);
+    for (size_t p = 0; p < programs.size(); p++) {
+      if (!g.run_program(programs[p], src == 2, bases[p])) break;
+    }
+    if (g.err != kErrNone) {
+      out.err_code = g.err;
+      break;
+    }
+  }
+  for (auto* m : mems)
+    if (m->cycle() < clock) m->idle(clock - m->cycle());
+  return out;
+}
+
+}  // namespace cmb
