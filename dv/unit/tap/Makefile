@@ -1,0 +1,45 @@
+# TAP and register bridge unit testbench, one binary and two clock phases
+
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/tap
+VERILATOR ?= verilator
+SEED      ?= 1
+PHASE_SEED ?= 7
+
+RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
+      $(ROOT)/rtl/prim/cmb_sync.sv $(ROOT)/rtl/prim/cmb_rst_sync.sv \
+      $(addprefix $(ROOT)/rtl/core/,cmb_tap_ctrl.sv cmb_tap_regs.sv cmb_bridge_tck.sv \
+        cmb_bridge_core.sv cmb_tap_access.sv)
+
+# The procedural bench needs blocking assignments in clocked blocks, and its
+# scan tasks return whole registers of which a test reads only some bits.
+VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
+         --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique
+
+.PHONY: test build clean
+
+test: $(BUILD_DIR)/fixed_phase.log $(BUILD_DIR)/random_phase.log
+	@cat $^ | awk '/^FAIL/ {print} / passed, .* failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+
+build: $(BUILD_DIR)/obj/Vtb_tap
+
+$(BUILD_DIR)/obj/Vtb_tap: tb_tap.sv $(RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(RTL) tb_tap.sv > $(@D)/verilate.log 2>&1 \
+	  || (cat $(@D)/verilate.log; exit 1)
+
+# A run whose binary stops early has no summary line and counts as one failure.
+$(BUILD_DIR)/fixed_phase.log: $(BUILD_DIR)/obj/Vtb_tap
+	@$< +seed=$(SEED) +phase_ps=0 +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
+	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "fixed phase: $$(grep " passed, .* failed$$" $@)"
+
+$(BUILD_DIR)/random_phase.log: $(BUILD_DIR)/obj/Vtb_tap
+	@$< +seed=$(PHASE_SEED) +random_phase +verilator+rand+reset+2 +verilator+seed+$(PHASE_SEED) \
+	  > $@ 2>&1 || true
+	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "random phase: $$(grep " passed, .* failed$$" $@)"
+
+clean:
+	rm -rf $(BUILD_DIR)
