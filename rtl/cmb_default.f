@@ -1,0 +1,26 @@
+rtl/pkg/cmb_pkg.sv
+rtl/cfg/default/cmb_cfg_pkg.sv
+rtl/prim/cmb_fifo.sv
+rtl/prim/cmb_ram_sp.sv
+rtl/prim/cmb_rf_1r1w.sv
+rtl/prim/cmb_rst_sync.sv
+rtl/prim/cmb_sync.sv
+rtl/core/cmb_alg_rom.sv
+rtl/core/cmb_apb_slave.sv
+rtl/core/cmb_bridge_core.sv
+rtl/core/cmb_bridge_tck.sv
+rtl/core/cmb_fabric.sv
+rtl/core/cmb_regfile.sv
+rtl/core/cmb_scheduler.sv
+rtl/core/cmb_seq_elem.sv
+rtl/core/cmb_seq_fetch.sv
+rtl/core/cmb_seq_loop.sv
+rtl/core/cmb_sequencer.sv
+rtl/core/cmb_tap_access.sv
+rtl/core/cmb_tap_ctrl.sv
+rtl/core/cmb_tap_regs.sv
+rtl/wrap/cmb_wrap_addr.sv
+rtl/wrap/cmb_wrap_bg.sv
+rtl/wrap/cmb_wrap_cmp.sv
+rtl/wrap/cmb_wrapper.sv
+rtl/cmb_top.sv

@@ -1,0 +1,415 @@
+// Memory BIST and repair subsystem, top level.
+module cmb_top
+  import cmb_pkg::*;
+#(
+    parameter bit HAS_REPAIR = cmb_cfg_pkg::HAS_REPAIR,
+    parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
+    parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
+    parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
+    parameter logic [31:0] IDCODE = IDCODE_RESET,
+    localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST,
+    localparam int unsigned NUM_ROM = cmb_cfg_pkg::NUM_ROM
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_por_n,
+
+    // TAP
+    input  logic i_tck,
+    input  logic i_tms,
+    input  logic i_tdi,
+    input  logic i_trst_n,
+    output logic o_tdo,
+    output logic o_tdo_en,
+
+    // APB4
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [          11:0] i_paddr,
+    input  logic [REG_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [REG_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    // Status
+    output logic o_irq,
+    output logic o_busy,
+    output logic o_done,
+    output logic o_fail,
+    output logic o_repair_valid,
+
+    // Fuse macro
+    output logic [FUSE_ADDR_W-1:0] o_fuse_addr,
+    output logic                   o_fuse_sense,
+    input  logic [FUSE_WORD_W-1:0] i_fuse_rdata,
+    output logic                   o_fuse_pgm,
+    output logic [ FUSE_BIT_W-1:0] o_fuse_bit,
+
+    // SRAM instances
+    output logic         [NUM_INST-1:0]                 o_mem_ce,
+    output logic         [NUM_INST-1:0]                 o_mem_we,
+    output logic         [NUM_INST-1:0][ADDR_W_MAX-1:0] o_mem_addr,
+    output logic         [NUM_INST-1:0][DATA_W_MAX-1:0] o_mem_wdata,
+    output logic         [NUM_INST-1:0][DATA_W_MAX-1:0] o_mem_wmask,
+    output logic         [NUM_INST-1:0]                 o_mem_ecc_bypass,
+    input  logic         [NUM_INST-1:0][DATA_W_MAX-1:0] i_mem_rdata,
+    output repair_word_t [NUM_INST-1:0]                 o_mem_repair,
+    output logic         [NUM_INST-1:0]                 o_test_mode,
+
+    // Functional SRAM ports
+    input  logic [NUM_INST-1:0]                 i_fn_ce,
+    input  logic [NUM_INST-1:0]                 i_fn_we,
+    input  logic [NUM_INST-1:0][ADDR_W_MAX-1:0] i_fn_addr,
+    input  logic [NUM_INST-1:0][DATA_W_MAX-1:0] i_fn_wdata,
+    input  logic [NUM_INST-1:0][DATA_W_MAX-1:0] i_fn_wmask,
+    output logic [NUM_INST-1:0][DATA_W_MAX-1:0] o_fn_rdata,
+
+    // ROM instances
+    output logic [NUM_ROM-1:0]                 o_rom_ce,
+    output logic [NUM_ROM-1:0][ADDR_W_MAX-1:0] o_rom_addr,
+    input  logic [NUM_ROM-1:0][DATA_W_MAX-1:0] i_rom_rdata,
+    output logic [NUM_ROM-1:0]                 o_rom_test_mode,
+    input  logic [NUM_ROM-1:0]                 i_fn_rom_ce,
+    input  logic [NUM_ROM-1:0][ADDR_W_MAX-1:0] i_fn_rom_addr,
+    output logic [NUM_ROM-1:0][DATA_W_MAX-1:0] o_fn_rom_rdata
+);
+
+  localparam int unsigned BYTE_MASK_W = DATA_W_MAX / 8;
+  localparam int unsigned STACK_DEPTH_W = $clog2(LOOP_DEPTH + 1);
+
+  // RESETS
+  logic core_rst_raw_n;
+  logic core_rst_n;
+  logic por_rst_n;
+
+  assign core_rst_raw_n = i_rst_n & i_por_n;
+
+  cmb_rst_sync u_core_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(core_rst_raw_n),
+      .o_rst_n(core_rst_n)
+  );
+
+  cmb_rst_sync u_por_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_por_n),
+      .o_rst_n(por_rst_n)
+  );
+
+  // REGISTER ACCESS
+  logic                  tap_req;
+  logic                  tap_write;
+  logic [REG_ADDR_W-1:0] tap_addr;
+  logic [REG_DATA_W-1:0] tap_wdata;
+  logic                  tap_gnt;
+  logic                  tap_ack;
+  logic [REG_DATA_W-1:0] tap_rdata;
+  logic                  tap_err;
+  logic                  apb_req;
+  logic                  apb_write;
+  logic [REG_ADDR_W-1:0] apb_addr;
+  logic [REG_DATA_W-1:0] apb_wdata;
+  logic                  apb_gnt;
+  logic                  apb_ack;
+  logic [REG_DATA_W-1:0] apb_rdata;
+  logic                  apb_err;
+
+  cmb_tap_access #(
+      .IDCODE(IDCODE)
+  ) u_tap_access (
+      .i_tck           (i_tck),
+      .i_tms           (i_tms),
+      .i_tdi           (i_tdi),
+      .i_trst_n        (i_trst_n),
+      .o_tdo           (o_tdo),
+      .o_tdo_en        (o_tdo_en),
+      .i_clk           (i_clk),
+      .i_rst_n         (core_rst_n),
+      .i_core_rst_raw_n(core_rst_raw_n),
+      .o_req           (tap_req),
+      .o_req_write     (tap_write),
+      .o_req_addr      (tap_addr),
+      .o_req_wdata     (tap_wdata),
+      .i_gnt           (tap_gnt),
+      .i_ack           (tap_ack),
+      .i_ack_rdata     (tap_rdata),
+      .i_ack_err       (tap_err)
+  );
+
+  if (HAS_APB) begin : g_apb
+    cmb_apb_slave u_apb_slave (
+        .i_clk      (i_clk),
+        .i_rst_n    (core_rst_n),
+        .i_psel     (i_psel),
+        .i_penable  (i_penable),
+        .i_pwrite   (i_pwrite),
+        .i_paddr    (i_paddr),
+        .i_pwdata   (i_pwdata),
+        .i_pstrb    (i_pstrb),
+        .i_pprot    (i_pprot),
+        .o_prdata   (o_prdata),
+        .o_pready   (o_pready),
+        .o_pslverr  (o_pslverr),
+        .o_req      (apb_req),
+        .o_req_write(apb_write),
+        .o_req_addr (apb_addr),
+        .o_req_wdata(apb_wdata),
+        .i_gnt      (apb_gnt),
+        .i_ack      (apb_ack),
+        .i_ack_rdata(apb_rdata),
+        .i_ack_err  (apb_err)
+    );
+  end else begin : g_no_apb
+    // Without the APB slave every transfer completes at once with an error
+    assign o_prdata  = '0;
+    assign o_pready  = 1'b1;
+    assign o_pslverr = 1'b1;
+    assign apb_req   = 1'b0;
+    assign apb_write = 1'b0;
+    assign apb_addr  = '0;
+    assign apb_wdata = '0;
+
+    logic unused_apb;
+    assign unused_apb = ^{
+      i_psel, i_penable, i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot,
+      apb_gnt, apb_ack, apb_rdata, apb_err
+    };
+  end
+
+  // REGISTER FILE
+  logic                                            grp_valid;
+  logic        [     NUM_INST-1:0]                 grp_mask;
+  logic        [      DEPTH_W-1:0]                 grp_depth_max;
+  logic        [         AW_W-1:0]                 grp_aw_max;
+  logic                                            grp_last;
+  logic                                            grp_empty;
+  logic                                            grp_next;
+  logic                                            run_active;
+  logic                                            run_start;
+  slot_t                                           root_slot;
+  logic                                            hold;
+  logic        [     NUM_INST-1:0]                 test_mode;
+
+  logic                                            seq_start;
+  logic                                            seq_abort;
+  logic                                            seq_resume;
+  mode_reg_t                                       mode;
+  logic        [       STEP_W-1:0]                 step_budget;
+  logic                                            ucode_we;
+  logic        [         PC_W-1:0]                 ucode_addr;
+  logic        [      INSTR_W-1:0]                 ucode_wdata;
+  logic        [  BYTE_MASK_W-1:0]                 byte_mask;
+  logic        [     NUM_INST-1:0]                 inst_sel;
+  logic        [     BUDGET_W-1:0]                 toggle_budget;
+  logic                                            seq_busy;
+  logic                                            done_pulse;
+  err_code_e                                       err_code;
+  logic                                            aborted;
+  logic                                            stopped;
+  logic        [         PC_W-1:0]                 pc;
+  logic        [STACK_DEPTH_W-1:0]                 stack_depth;
+  logic        [       STEP_W-1:0]                 steps;
+  logic        [     NUM_INST-1:0]                 overweight;
+  logic        [     NUM_INST-1:0]                 fail_vec;
+  logic        [     NUM_INST-1:0][FAIL_CNT_W-1:0] fail_count;
+  status_reg_t                                     status;
+
+  cmb_regfile #(
+      .HAS_REPAIR(HAS_REPAIR),
+      .HAS_DIAG  (HAS_DIAG),
+      .HAS_ROM   (HAS_ROM),
+      .HAS_APB   (HAS_APB)
+  ) u_regfile (
+      .i_clk          (i_clk),
+      .i_rst_n        (core_rst_n),
+      .i_tap_req      (tap_req),
+      .i_tap_write    (tap_write),
+      .i_tap_addr     (tap_addr),
+      .i_tap_wdata    (tap_wdata),
+      .o_tap_gnt      (tap_gnt),
+      .o_tap_ack      (tap_ack),
+      .o_tap_rdata    (tap_rdata),
+      .o_tap_err      (tap_err),
+      .i_apb_req      (apb_req),
+      .i_apb_write    (apb_write),
+      .i_apb_addr     (apb_addr),
+      .i_apb_wdata    (apb_wdata),
+      .o_apb_gnt      (apb_gnt),
+      .o_apb_ack      (apb_ack),
+      .o_apb_rdata    (apb_rdata),
+      .o_apb_err      (apb_err),
+      .o_start        (seq_start),
+      .o_abort        (seq_abort),
+      .o_resume       (seq_resume),
+      .o_mode         (mode),
+      .o_step_budget  (step_budget),
+      .o_ucode_we     (ucode_we),
+      .o_ucode_addr   (ucode_addr),
+      .o_ucode_wdata  (ucode_wdata),
+      .o_byte_mask    (byte_mask),
+      .o_inst_sel     (inst_sel),
+      .o_toggle_budget(toggle_budget),
+      .i_busy         (seq_busy),
+      .i_done_pulse   (done_pulse),
+      .i_err_code     (err_code),
+      .i_aborted      (aborted),
+      .i_stopped      (stopped),
+      .i_pc           (pc),
+      .i_stack_depth  (stack_depth),
+      .i_steps        (steps),
+      .i_group        (grp_mask),
+      .i_overweight   (overweight),
+      .i_fail_vec     (fail_vec),
+      .i_fail_count   (fail_count),
+      .o_irq          (o_irq),
+      .o_status       (status)
+  );
+
+  assign o_busy = status.busy;
+  assign o_done = status.done;
+  assign o_fail = status.fail;
+
+  // SEQUENCER AND SCHEDULER
+  cmb_sequencer u_sequencer (
+      .i_clk          (i_clk),
+      .i_rst_n        (core_rst_n),
+      .i_start        (seq_start),
+      .i_abort        (seq_abort),
+      .i_resume       (seq_resume),
+      .i_mode         (mode),
+      .i_step_budget  (step_budget),
+      .i_ucode_we     (ucode_we),
+      .i_ucode_addr   (ucode_addr),
+      .i_ucode_wdata  (ucode_wdata),
+      .i_grp_valid    (grp_valid),
+      .i_grp_mask     (grp_mask),
+      .i_grp_depth_max(grp_depth_max),
+      .i_grp_aw_max   (grp_aw_max),
+      .i_grp_last     (grp_last),
+      .i_grp_empty    (grp_empty),
+      .o_grp_next     (grp_next),
+      .o_run_active   (run_active),
+      .o_run_start    (run_start),
+      .o_slot         (root_slot),
+      .i_hold         (hold),
+      .o_busy         (seq_busy),
+      .o_done_pulse   (done_pulse),
+      .o_err_code     (err_code),
+      .o_aborted      (aborted),
+      .o_stopped      (stopped),
+      .o_pc           (pc),
+      .o_stack_depth  (stack_depth),
+      .o_steps        (steps)
+  );
+
+  cmb_scheduler u_scheduler (
+      .i_clk          (i_clk),
+      .i_rst_n        (core_rst_n),
+      .i_inst_sel     (inst_sel),
+      .i_toggle_budget(toggle_budget),
+      .i_run_start    (run_start),
+      .i_run_active   (run_active),
+      .i_grp_next     (grp_next),
+      .o_grp_valid    (grp_valid),
+      .o_grp_mask     (grp_mask),
+      .o_grp_depth_max(grp_depth_max),
+      .o_grp_aw_max   (grp_aw_max),
+      .o_grp_last     (grp_last),
+      .o_grp_empty    (grp_empty),
+      .o_overweight   (overweight),
+      .o_test_mode    (test_mode)
+  );
+
+  // BROADCAST FABRIC
+  slot_t [NUM_INST-1:0] wrap_slot;
+  logic  [NUM_INST-1:0] member;
+  logic  [NUM_INST-1:0] fail_flag;
+  logic  [NUM_INST-1:0] hold_req;
+
+  cmb_fabric u_fabric (
+      .i_clk      (i_clk),
+      .i_rst_n    (core_rst_n),
+      .i_slot     (root_slot),
+      .i_grp_mask (grp_mask),
+      .o_slot     (wrap_slot),
+      .o_member   (member),
+      .i_fail_flag(fail_flag),
+      .i_hold_req (hold_req),
+      .o_fail_vec (fail_vec),
+      .o_hold     (hold)
+  );
+
+  // MEMORY WRAPPERS
+  logic      [NUM_INST-1:0]                 cmp_valid;
+  logic      [NUM_INST-1:0][DATA_W_MAX-1:0] cmp_bits;
+  mem_addr_t [NUM_INST-1:0]                 cmp_addr;
+  tag_t      [NUM_INST-1:0]                 cmp_tag;
+  bg_t       [NUM_INST-1:0]                 cmp_bg;
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_wrap
+    cmb_wrapper #(
+        .INST_IDX(i)
+    ) u_wrapper (
+        .i_clk           (i_clk),
+        .i_rst_n         (core_rst_n),
+        .i_por_n         (por_rst_n),
+        .i_slot          (wrap_slot[i]),
+        .i_member        (member[i]),
+        .i_test_mode     (test_mode[i]),
+        .i_byte_mask     (byte_mask),
+        .o_fail_flag     (fail_flag[i]),
+        .o_hold_req      (hold_req[i]),
+        .o_fail_count    (fail_count[i]),
+        .o_cmp_valid     (cmp_valid[i]),
+        .o_cmp_bits      (cmp_bits[i]),
+        .o_cmp_addr      (cmp_addr[i]),
+        .o_cmp_tag       (cmp_tag[i]),
+        .o_cmp_bg        (cmp_bg[i]),
+        .o_mem_ce        (o_mem_ce[i]),
+        .o_mem_we        (o_mem_we[i]),
+        .o_mem_addr      (o_mem_addr[i]),
+        .o_mem_wdata     (o_mem_wdata[i]),
+        .o_mem_wmask     (o_mem_wmask[i]),
+        .o_mem_ecc_bypass(o_mem_ecc_bypass[i]),
+        .i_mem_rdata     (i_mem_rdata[i]),
+        .i_fn_ce         (i_fn_ce[i]),
+        .i_fn_we         (i_fn_we[i]),
+        .i_fn_addr       (i_fn_addr[i]),
+        .i_fn_wdata      (i_fn_wdata[i]),
+        .i_fn_wmask      (i_fn_wmask[i]),
+        .o_fn_rdata      (o_fn_rdata[i]),
+        .o_test_mode     (o_test_mode[i]),
+        .o_repair        (o_mem_repair[i])
+    );
+  end
+
+  // UNITS NOT PRESENT
+  // Compare results feed fail capture and repair analysis, which are not in
+  // this top yet. Fuse and ROM ports stay idle and functional. With no repair
+  // to load, repair-valid follows the power-on reset as in a build without
+  // HAS_REPAIR, so functional traffic is not held off.
+  assign o_repair_valid  = por_rst_n;
+  assign o_fuse_addr     = '0;
+  assign o_fuse_sense    = 1'b0;
+  assign o_fuse_pgm      = 1'b0;
+  assign o_fuse_bit      = '0;
+
+  assign o_rom_ce        = i_fn_rom_ce;
+  assign o_rom_addr      = i_fn_rom_addr;
+  assign o_rom_test_mode = '0;
+  assign o_fn_rom_rdata  = i_rom_rdata;
+
+  logic unused;
+  assign unused = ^{cmp_valid, cmp_bits, cmp_addr, cmp_tag, cmp_bg, i_fuse_rdata, status};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_member_in_selection :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+    (grp_valid && run_active) |-> ((grp_mask & ~inst_sel) == '0));
+`endif
+
+endmodule
