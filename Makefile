@@ -9,9 +9,10 @@ YOSYS       ?= yosys
 export TMPDIR := /tmp
 
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
-SUITES      := unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-campaign
+SUITES      := unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-campaign-model test-campaign
 
-.PHONY: all lint elab test model mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+.PHONY: all lint elab test model mutants mutant-tap mutant-seq mutant-regfile mutant-scheduler \
+	mutant-fabric mutant-wrap clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
 	$(SUITES)
 
 all: lint elab test
@@ -62,6 +63,91 @@ unit-tap unit-seq unit-ctrl unit-wrap: unit-%:
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
 	  echo "$@: $$(tail -n 1 $(TEST_DIR)/$@.out)"; exit $$status
 
+# Top-level harness: one Verilator model of the build with the C++ harness,
+# the memory models and the reference model linked in.
+TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
+TB_FLAGS := --cc --exe --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
+	--no-timing -j $(JOBS) --top-module cmb_tb_top --prefix Vcmb_tb_top
+TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -DCMB_TOP_TEST_DIR=\\\"$(CURDIR)/dv/tests/top\\\"
+
+RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
+TB_SRC   := $(wildcard dv/tb/* dv/model/*)
+
+# tb_rule(binary, file list, test sources)
+define tb_rule
+$(BUILD_DIR)/tb/$(1)/$(1): $(RTL_SRC) $(TB_SRC) $(3)
+	@mkdir -p $(BUILD_DIR)/tb/$(1)
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD_DIR)/tb/$(1) -f $(2) dv/tb/cmb_tb_top.sv \
+	  -CFLAGS "$(TB_CFLAGS)" $(addprefix $(CURDIR)/,$(TB_CPP) $(3)) -o $(1) \
+	  > $(BUILD_DIR)/tb/$(1).build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/tb/$(1).build.log; echo "BUILD FAILED $(1)"; exit 1; }
+endef
+
+$(eval $(call tb_rule,top_default,rtl/cmb_default.f,dv/tests/top/cmb_top_test.cpp))
+
+# run_suite(suite, binary, arguments)
+define run_suite
+	@mkdir -p $(TEST_DIR)
+	@$(MAKE) --no-print-directory $(BUILD_DIR)/tb/$(2)/$(2) > $(TEST_DIR)/$(1).out 2>&1 && \
+	  (cd $(BUILD_DIR)/tb && ./$(2)/$(2) $(3) >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
+	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$(1).out; \
+	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out | tail -n 1)"; exit $$status
+endef
+
+test-top:
+	$(call run_suite,test-top,top_default,)
+
+# Fault campaign: the test configuration swaps the build's instance table for
+# 32 small instances, so one run carries one fault in each of them.
+$(BUILD_DIR)/tb/cmb_campaign.f: rtl/cmb_default.f
+	@mkdir -p $(@D)
+	sed 's#rtl/cfg/default/cmb_cfg_pkg.sv#dv/cfg/campaign/cmb_cfg_pkg.sv#' $< > $@
+
+$(eval $(call tb_rule,campaign_rtl,$(BUILD_DIR)/tb/cmb_campaign.f,dv/tests/campaign/cmb_fault_list.cpp dv/tests/campaign/campaign_rtl.cpp))
+$(BUILD_DIR)/tb/campaign_rtl/campaign_rtl: $(BUILD_DIR)/tb/cmb_campaign.f dv/cfg/campaign/cmb_cfg_pkg.sv
+
+# Model programs in plain C++
+CXX_TEST := g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/campaign
+MODEL_CPP := dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
+
+$(BUILD_DIR)/tb/test_model/test_model: $(MODEL_CPP) $(wildcard dv/model/*.h) dv/tests/model/test_model.cpp
+	@mkdir -p $(@D)
+	$(CXX_TEST) $(MODEL_CPP) dv/tests/model/test_model.cpp -o $@ || { echo "BUILD FAILED test_model"; exit 1; }
+
+$(BUILD_DIR)/tb/campaign_model/campaign_model: $(MODEL_CPP) $(wildcard dv/model/*.h dv/tests/campaign/*)
+	@mkdir -p $(@D)
+	$(CXX_TEST) $(MODEL_CPP) dv/tests/campaign/cmb_fault_list.cpp dv/tests/campaign/campaign_model.cpp -o $@ \
+	  || { echo "BUILD FAILED campaign_model"; exit 1; }
+
+test-model:
+	$(call run_suite,test-model,test_model,$(CURDIR))
+
+test-campaign-model:
+	$(call run_suite,test-campaign-model,campaign_model,$(CURDIR)/dv/cfg/campaign/cmb_cfg_pkg.sv)
+
+test-campaign:
+	$(call run_suite,test-campaign,campaign_rtl,--jobs $(JOBS))
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the
+# tree by scripts/mutants.py and run against the smallest suite that covers its
+# unit. The table is written by `scripts/mutants.py draw` before any run.
+MUTANT_JOBS ?= 4
+mutants:
+	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+mutant-tap:
+	@$(call UNIT_MAKE,tap)
+mutant-seq:
+	@$(call UNIT_MAKE,seq) BUILDS=default
+mutant-regfile:
+	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_regfile_default
+mutant-scheduler:
+	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_scheduler_default
+mutant-fabric:
+	@$(call UNIT_MAKE,ctrl) ONLY="tb_ctrl_fabric_default tb_ctrl_fabric_max"
+mutant-wrap:
+	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX=
+
 clean:
 	rm -rf $(BUILD_DIR)
 
@@ -72,3 +158,16 @@ model:
 	rumur --output $(BUILD_DIR)/model/cmb_hold.c model/cmb_hold.m
 	cc -O2 -mcx16 -o $(BUILD_DIR)/model/cmb_hold $(BUILD_DIR)/model/cmb_hold.c -lpthread
 	$(BUILD_DIR)/model/cmb_hold
+
+# SYNTHESIS AND TIMING (outside CI, OpenROAD flow in $(FLOW_HOME))
+SYN_BUILDS ?= default max
+SYN_CORES  := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+       WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn NUM_CORES=$(SYN_CORES) $(SYN_UNIT)
+
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+synth: $(addprefix synth-,$(SYN_BUILDS))
+
+$(addprefix synth-,$(SYN_BUILDS)): synth-%:
+	$(ORFS) BUILD=$* synth
+	$(ORFS) BUILD=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing

@@ -28,7 +28,8 @@ built yet.
      - Address counters sit in each wrapper with the instance's own limits.
        The central part only counts slots up to the group's largest length.
        Complement and 2^i sequences are per instance, each address once.
-     - Top test ``mixed_group``, fault campaign
+     - Top test ``targets`` (instances 0 to 3 in one group), top test
+       ``last_word_down``, wrapper unit test, fault campaign (make test)
    * - DR-2
      - A fabric node that stalls on its own children lets a sibling subtree
        run one or two slots ahead. Fail flags of different slots merge into
@@ -36,7 +37,7 @@ built yet.
        differently from a straight one.
      - high
      - Fixed-latency fabric with a single registered hold at the root.
-     - Fabric unit test ``fabric_latency``
+     - Fabric unit test (slot and member latency on 8 and 32 wrappers)
    * - DR-3
      - Stop after one record, with two instances failing on alternate slots.
        Each wrapper keeps accepting until its own FIFO is full, so far more
@@ -46,7 +47,7 @@ built yet.
      - Only non-zero vectors enter the vector FIFO, which is part of the hold
        loop. Every FIFO has room for the whole hold window. Stop drives the
        root hold directly.
-     - Planned: fail capture test, hold-protocol model
+     - Hold-protocol model (make model), planned fail capture test
    * - DR-4
      - The log holds 15 records and one slot fails in instances 2 and 9.
        Logging instance 2 fills the log, then count mode consumes the whole
@@ -83,7 +84,9 @@ built yet.
      - A one-sided reset never creates a request edge. A request that meets
        a reset is performed at most once and its response says so. The
        handshake is now four-phase (SR-5).
-     - TAP unit test ``tap_reset_odd_access``
+     - TAP unit tests ``dr7_odd_accesses_then_tms_reset``,
+       ``dr7_odd_accesses_then_trst``, ``dr7_odd_accesses_then_core_reset``,
+       top test ``no_repeat_across_reset``
    * - DR-8
      - Repair loaded at power-on, functional traffic running, then
        ``i_rst_n`` pulses alone. Soft repair is cleared and repaired rows
@@ -118,7 +121,7 @@ built yet.
      - medium
      - The first group is formed while idle. Done does not wait for the
        search, and verdicts have their own valid bit.
-     - Top test ``march_cm_cycles``
+     - Top test ``targets``, sequencer unit test (March C- cycle count)
    * - SR-1
      - A core reset during the power-on fuse load. Only the release of
        ``i_por_n`` starts the load, so once ``i_rst_n`` rises nothing starts
@@ -173,7 +176,7 @@ built yet.
      - Four-phase handshake with both levels reset to 0. After a core reset
        a request that is already high is acknowledged with ``met_reset`` and
        not performed, and the TAP side waits for acknowledge low.
-     - TAP unit test ``tap_both_resets``
+     - TAP unit test ``both_resets_together``
    * - SR-6
      - TCK stops in Shift-DR, ``i_trst_n`` pulses low and is released with
        TMS high. With a synchronized TRST the controller has not reached
@@ -184,4 +187,4 @@ built yet.
        release synchronizer, as IEEE 1149.1 requires. Bridge registers keep
        a synchronous reset. This is the only exception to the synchronous
        reset rule.
-     - TAP unit test ``tap_async_trst``
+     - TAP unit test ``async_trst_in_shift_dr``

@@ -2111,8 +2111,12 @@ Remaining groups are not run. An error does not hang a run.
      - START with ``INST_SEL`` = 0 (or ``ROM_SEL`` = 0 for a ROM run). The
        run ends at once.
 
-When an error and an accepted ABORT fall in the same cycle, the error is
-reported and ``aborted`` stays 0.
+When one instruction meets several causes, the first in this order is
+reported: step budget, program counter range, illegal opcode, stack overflow,
+stack underflow. The budget comes first because the instruction is never
+executed. When an accepted ABORT reaches the sequencer in the cycle in which
+an instruction would raise an error, the abort is taken, ``aborted`` = 1 and
+no error is reported.
 
 Resets in mid-operation
 =======================
@@ -2218,7 +2222,7 @@ outcome. "Busy" means ``STATUS.busy``.
    * - ABORT in the cycle in which ``done`` rises
      - No effect. The run ends normally.
    * - ABORT and an error in the same cycle
-     - The error is reported and ``aborted`` stays 0.
+     - The abort is taken, ``aborted`` = 1 and no error is reported.
    * - RESUME when not stopped (idle, running, or still draining toward a
        stop)
      - Refused.

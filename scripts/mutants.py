@@ -12,6 +12,7 @@ or its cycle watchdog fires. A build error is reported as such, never as a kill.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -48,17 +49,17 @@ CONTROL_PATTERNS = [
 ]
 
 UNIT_TESTS = {
-    "cmb_tap": "unit-tap",
-    "cmb_bridge": "unit-tap",
-    "cmb_seq": "unit-seq",
-    "cmb_sequencer": "unit-seq",
-    "cmb_alg_rom": "unit-seq",
-    "cmb_regfile": "unit-ctrl",
-    "cmb_apb": "unit-ctrl",
-    "cmb_scheduler": "unit-ctrl",
-    "cmb_fabric": "unit-ctrl",
-    "cmb_wrap": "unit-wrap",
-    "cmb_wrapper": "unit-wrap",
+    "cmb_tap": "mutant-tap",
+    "cmb_bridge": "mutant-tap",
+    "cmb_seq": "mutant-seq",
+    "cmb_sequencer": "mutant-seq",
+    "cmb_alg_rom": "mutant-seq",
+    "cmb_regfile": "mutant-regfile",
+    "cmb_apb": "mutant-regfile",
+    "cmb_scheduler": "mutant-scheduler",
+    "cmb_fabric": "mutant-fabric",
+    "cmb_wrap": "mutant-wrap",
+    "cmb_wrapper": "mutant-wrap",
 }
 
 
@@ -187,46 +188,52 @@ def apply_row(row, root):
     return True
 
 
+def run_one(row, timeout):
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv", "scripts", "include"):
+        if os.path.isdir(folder):
+            shutil.copytree(folder, os.path.join(work, folder))
+    shutil.copy("Makefile", work)
+    if not apply_row(row, work):
+        return "missing", f"FAIL mutant_{row['id']} not applied, {row['file']}:{row['line']} changed"
+    try:
+        result = subprocess.run(
+            ["make", "--no-print-directory", "-C", work, row["test"]],
+            capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return "broken", f"FAIL mutant_{row['id']} wall-clock time-out, not a kill"
+    with open(os.path.join(work, "run.out"), "w") as handle:
+        handle.write(output)
+    if "BUILD FAILED" in output:
+        return "broken", f"FAIL mutant_{row['id']} build error, not a kill"
+    if re.search(r"^[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
+        return "killed", f"PASS mutant_{row['id']} killed by {row['test']}"
+    if re.search(r"^[0-9]+ passed, 0 failed", output, re.M):
+        return "survived", f"FAIL mutant_{row['id']} survived {row['test']}: {row['file']}:{row['line']}"
+    return "broken", f"FAIL mutant_{row['id']} test printed no count line"
+
+
 def command_run(args):
     rows = [row for row in read_table() if row["active"] == "yes"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    killed = 0
-    survived = 0
-    broken = 0
-    for row in rows:
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for folder in ("rtl", "dv", "scripts", "include"):
-            if os.path.isdir(folder):
-                shutil.copytree(folder, os.path.join(work, folder))
-        shutil.copy("Makefile", work)
-        if not apply_row(row, work):
-            print(f"MISSING {row['id']} {row['file']}:{row['line']} line changed")
-            broken += 1
-            continue
-        result = subprocess.run(
-            ["make", "--no-print-directory", "-C", work, row["test"]],
-            capture_output=True, text=True, timeout=args.timeout)
-        output = result.stdout + result.stderr
-        with open(os.path.join(work, "run.out"), "w") as handle:
-            handle.write(output)
-        if "BUILD FAILED" in output:
-            print(f"BUILD-ERROR {row['id']} {row['file']}:{row['line']}")
-            broken += 1
-        elif re.search(r"^[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
-            print(f"KILLED {row['id']} by {row['test']}")
-            killed += 1
-        elif re.search(r"^[0-9]+ passed, 0 failed", output, re.M):
-            print(f"SURVIVED {row['id']} {row['file']}:{row['line']} {row['old']} -> {row['new']}")
-            survived += 1
-        else:
-            print(f"NO-RESULT {row['id']} (test printed no closing line)")
-            broken += 1
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
-    print(f"{killed} passed, {survived + broken} failed")
-    return 0 if survived + broken == 0 else 1
+    if not rows:
+        print("no mutant rows to run")
+        print("0 passed, 1 failed")
+        return 1
+    counts = {"killed": 0, "survived": 0, "broken": 0, "missing": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = pool.map(lambda row: run_one(row, args.timeout), rows)
+        for outcome, message in results:
+            counts[outcome] += 1
+            print(message, flush=True)
+    not_run = counts["broken"] + counts["missing"]
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {not_run} not run")
+    print(f"{counts['killed']} passed, {counts['survived'] + not_run} failed")
+    return 0 if counts["survived"] + not_run == 0 else 1
 
 
 def main():
@@ -238,7 +245,8 @@ def main():
     draw.add_argument("--files", nargs="*")
     run = sub.add_parser("run")
     run.add_argument("--only", nargs="*")
-    run.add_argument("--timeout", type=int, default=900)
+    run.add_argument("--timeout", type=int, default=1800)
+    run.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         command_draw(args)

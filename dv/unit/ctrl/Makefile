@@ -1,5 +1,5 @@
 # Unit tests of the register file, APB slave, scheduler and fabric
-ROOT      ?= ../../..
+ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/ctrl
 VERILATOR ?= verilator
 # Testbench style (initialized variables, blocking counters, unused monitor
@@ -16,16 +16,17 @@ FAB_SRC   := $(CORE)/cmb_fabric.sv
 # sim(testbench, build, sources)
 define sim
 $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
+	@mkdir -p $(BUILD_DIR)
 	$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/$(1)_$(2) \
-	  $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(PRIM) $(3) $(1).sv
+	  $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(PRIM) $(3) $(1).sv \
+	  > $(BUILD_DIR)/$(1)_$(2).verilate.log 2>&1 || (cat $(BUILD_DIR)/$(1)_$(2).verilate.log; echo "BUILD FAILED"; exit 1)
 
-run-$(1)-$(2): $(BUILD_DIR)/$(1)_$(2)/V$(1)
-	@$$< +verilator+quiet > $(BUILD_DIR)/$(1)_$(2).log 2>&1; \
-	  grep -E '^FAIL' $(BUILD_DIR)/$(1)_$(2).log; \
-	  echo "$(1) $(2): `grep -E '^[0-9]+ passed' $(BUILD_DIR)/$(1)_$(2).log`"
-	@grep -qE '^[0-9]+ passed, 0 failed$$$$' $(BUILD_DIR)/$(1)_$(2).log
+$(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
+	@$$< +verilator+quiet > $$@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ || echo "0 passed, 1 failed" >> $$@
+	@echo "$(1) $(2): $$$$(tail -1 $$@)"
 
-RUNS += run-$(1)-$(2)
+RUNS += $(BUILD_DIR)/$(1)_$(2).log
 endef
 
 $(eval $(call sim,tb_ctrl_regfile,default,$(RF_SRC)))
@@ -36,5 +37,16 @@ $(eval $(call sim,tb_ctrl_scheduler,max,$(SCHED_SRC)))
 $(eval $(call sim,tb_ctrl_fabric,default,$(FAB_SRC)))
 $(eval $(call sim,tb_ctrl_fabric,max,$(FAB_SRC)))
 
-.PHONY: test $(RUNS)
+# ONLY limits the runs to names containing one of its words (for example tb_ctrl_regfile_default).
+ONLY ?=
+ifneq ($(strip $(ONLY)),)
+RUNS := $(foreach run,$(RUNS),$(if $(strip $(foreach word,$(ONLY),$(findstring $(word),$(run)))),$(run)))
+endif
+
+.PHONY: test
+.SECONDARY:
+
+# A run whose binary stops early has no summary line and counts as one failure.
 test: $(RUNS)
+	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'

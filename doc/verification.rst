@@ -1,0 +1,183 @@
+============
+Verification
+============
+
+We verify the block at two levels. The hardest units (TAP with its bridge,
+sequencer, memory wrapper) and the small control units (register file,
+scheduler, fabric) have SystemVerilog testbenches of their own, run in
+Verilator with assertions on. The whole block runs in a C++ Verilator harness
+with bus-functional models and behavioral memories, against a transaction-level
+reference model. Expected values come from the testbenches' own computations
+or from the reference model, never from the design.
+
+Every suite prints ``PASS name`` or ``FAIL name`` per case and ends with one
+``N passed, N failed`` line. A suite that crashes or prints no count line is
+counted as a failure. Seeds are fixed, and the harness starts every register
+from random values (Verilator ``--x-initial unique`` with reset mode 2).
+
+Harness
+=======
+
+``dv/tb/cmb_tb_top.sv`` instantiates ``cmb_top`` and exports DPI functions that
+return the build's instance table, so one harness serves every build and the
+campaign configuration. ``dv/tb/cmb_harness.cpp`` runs i_clk at 2,222 ps and
+TCK at 20,000 ps on one picosecond time line, so the two clocks drift against
+each other. It contains:
+
+* a TAP model that follows the host timing rules of the specification (at
+  least 8 TCK between an Update-DR that launches a request and the capture
+  that reads it, polling with ``valid`` = 0 while ``pending`` is set);
+* an APB4 master that waits for PREADY and reports PSLVERR;
+* a fuse macro model with word read and bit programming, programmable sense
+  and pulse times, for the fuse controller once it is present;
+* a remote_bitbang server on 127.0.0.1 with bounded run time, used by the
+  OpenOCD test;
+* one behavioral memory per SRAM port and a ROM model.
+
+Memory models
+-------------
+
+``dv/model/cmb_mem_model.h`` models each instance at cycle level (read
+latency, ECC with its bypass, spare rows and columns from the repair word) and
+at transaction level for the reference model. Faults are written in the (S, F)
+notation of the thesis "Microprogrammed RAM BIST" (section 2.2), one per line,
+with the syntax given in the header. It covers stuck-at, transition,
+stuck-open, read disturb, deceptive destructive read, write disturb,
+retention, state, idempotent and inversion coupling, and address-decoder
+faults including the open fault. ``dv/tests/cases/faults.txt`` lists worked
+examples.
+
+Reference model
+---------------
+
+``dv/model/cmb_ref_model.cpp`` executes a program from the microcode store or
+its own transcription of the built-in algorithms against the same memory
+objects. It follows the specification slot by slot: element length from the
+group, per-instance address sequences, backgrounds through the scramble
+tables, hammer writes, loops, LFSR, pauses, errors and step budget, and the
+scheduler's groups. It predicts every instance's FAIL_COUNT, INST_FAIL, the
+error code and STEPS. Cycle counts are not predicted; they are measured
+against the targets.
+
+Suites
+======
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - contents
+     - builds
+   * - unit-tap
+     - every TAP state and TMS arc against an independent state table,
+       IDCODE, BYPASS, IR capture, REGACC reads and writes, too-early capture,
+       dropped second command, odd access counts followed by Test-Logic-Reset,
+       TRST or a core reset alone, both resets together, TRST with TCK
+       stopped in Shift-DR, an access in the first TCK after each reset, core
+       reset with a request in flight, and a random sweep that checks no
+       access is invented or repeated. Run at a fixed and a random clock
+       phase.
+     - default
+   * - unit-seq
+     - every instruction class and op kind, nested loops to depth 4, hammer,
+       pauses including a 2^32 - 1 count checked through the counter, every
+       error code, per-group budget and LFSR, abort and restart with the same
+       slot stream and cycle count, random hold with the stream checked after
+       removing held cycles, element-boundary gaps, the ROM listing, March C-
+       cycle count on 4,096 words
+     - default, max
+   * - unit-ctrl
+     - register file arbitration and refusals, APB, scheduler groups against
+       a separate greedy model with random selections and budgets, fabric
+       latency and member alignment on 8 and 32 wrappers
+     - default, lean, max
+   * - unit-wrap
+     - every address mode, order and direction including the idle slots
+       after an instance's own last address, every background through the
+       instance's scramble tables, byte masks, ECC bypass, every read latency,
+       saturating fail counter, functional path in reset and test mode
+     - 8 instances of default, 8 of max (including 64K x 144)
+   * - test-model
+     - the reference model and memory models alone: fault detection by each
+       algorithm, address sequences visiting every in-range address once,
+       the ROM words and the address-sequence table of the specification
+     - none
+   * - test-top
+     - the top-level tests below
+     - default
+   * - test-campaign-model
+     - 5,000 single- and two-cell static faults on fixed seeds against the
+       built-in set in the reference model, coverage and every miss printed
+     - campaign configuration
+   * - test-campaign
+     - the same 5,000 faults in 157 RTL runs (one fault in each of 32 small
+       instances per run) plus 8 microcode runs over every address mode,
+       background, loop kind, hammer and a pause, each compared with the
+       reference model instance by instance
+     - campaign configuration
+
+The campaign configuration (``dv/cfg/campaign/cmb_cfg_pkg.sv``) replaces the
+build's instance table with 32 instances of 64 to 512 words, 13 of them with a
+non-power-of-two row count, so that a run of the built-in set stays short.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - reg_access_tap, reg_access_apb
+     - ID, BUILD, reset values, read-write registers, UCODE_HI stepping,
+       refused writes that change nothing, partial PSTRB
+   * - hammer_one_register
+     - both masters on one register in the same cycles
+   * - busy_refusals_apb, busy_refusals_tap
+     - every run-changing write refused while busy
+   * - error_codes
+     - every error code, STEPS against the model
+   * - abort_restart
+     - TAP abort mid-element, restart with the same RUN_CYCLES and counts
+   * - reset_in_pause
+     - core reset during a retention pause, then a clean run
+   * - core_reset_alone, tap_reset_alone, por_alone
+     - each reset alone in mid-traffic and an access right after it
+   * - no_repeat_across_reset
+     - odd access counts then Test-Logic-Reset, TRST or a core reset
+   * - test_mode
+     - o_test_mode, ECC bypass and functional round trips
+   * - targets
+     - March C- cycle counts, alone and in a mixed group
+   * - garbage_memory
+     - a memory that returns garbage on every read
+   * - last_word_down
+     - a fault at the last word of the non-power-of-two instances in down
+       passes of every mode
+   * - drdf_back_to_back
+     - a deceptive destructive read seen by March RAW only
+   * - openocd
+     - OpenOCD over remote_bitbang reads IDCODE and the ID register
+
+Planned tests
+=============
+
+These belong to units that are not built yet. Their rules are settled in the
+specification.
+
+* Fail capture: the tests T1 to T9 of ``hold_protocol.rst``, replay
+  equivalence of stop and resume against a straight run on random fault maps,
+  and the count-mode case of review row DR-4.
+* Redundancy analysis: the review cases DR-5 and DR-6, a defective spare found
+  by the retest (SR-2), and the target of at least 98 % of exhaustively
+  repairable maps repaired on 2,000 random maps per spare configuration with
+  no unrepairable map declared repaired, against an independent exhaustive
+  search.
+* Repair chain: applied repair equals the analyzed one, core reset with
+  functional traffic on repaired rows (DR-8).
+* Fuse controller: one flipped bit per word reads back exactly, two to four
+  flipped bits per word are flagged, all-zero and all-one arrays, interrupted
+  programming at every word (DR-9, SR-3), a corrupted header length (DR-10,
+  SR-4), a core reset during the power-on load and every order of the two
+  resets (SR-1).
+* ROM test: signature against an independent MISR computation.
