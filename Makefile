@@ -9,7 +9,8 @@ YOSYS       ?= yosys
 export TMPDIR := /tmp
 
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
-SUITES      := unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-campaign-model test-campaign
+SUITES      := unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-campaign-model \
+	test-campaign
 
 .PHONY: all lint elab test model mutants mutant-tap mutant-seq mutant-regfile mutant-scheduler \
 	mutant-fabric mutant-wrap clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
@@ -96,6 +97,11 @@ endef
 test-top:
 	$(call run_suite,test-top,top_default,)
 
+$(eval $(call tb_rule,top_model,rtl/cmb_default.f,dv/tests/top/cmb_top_model_test.cpp))
+
+test-top-model:
+	$(call run_suite,test-top-model,top_model,)
+
 # Fault campaign: the test configuration swaps the build's instance table for
 # 32 small instances, so one run carries one fault in each of them.
 $(BUILD_DIR)/tb/cmb_campaign.f: rtl/cmb_default.f
@@ -146,7 +152,7 @@ mutant-scheduler:
 mutant-fabric:
 	@$(call UNIT_MAKE,ctrl) ONLY="tb_ctrl_fabric_default tb_ctrl_fabric_max"
 mutant-wrap:
-	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX=
+	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX="10"
 
 clean:
 	rm -rf $(BUILD_DIR)

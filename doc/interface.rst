@@ -584,10 +584,14 @@ two-stage reset synchronizer, so logic leaves reset two ``i_clk`` cycles after
 the pin rises. A pulse on either of them must cover at least two rising edges
 of ``i_clk``. ``i_trst_n`` clears the TAP controller state and the instruction
 register asynchronously, without a clock and without a release synchronizer,
-as IEEE 1149.1 requires for TRST. These two registers are the only ones with
-an asynchronous reset. The other TCK registers, including the TCK side of the
-bridge, resets synchronously from ``i_trst_n`` through a synchronizer and on
-every TCK edge while the controller is in Test-Logic-Reset.
+as IEEE 1149.1 requires for TRST, and so does the falling-edge TDO stage.
+These are the only registers with an asynchronous reset. The other TCK
+registers, including the TCK side of the bridge, reset synchronously from
+``i_trst_n`` through a synchronizer and on every TCK edge while the
+controller is in Test-Logic-Reset. The three bridge synchronizers (request
+into the core, acknowledge and core reset into TCK) have no reset, so that a
+side leaving reset sees the true level of the other side. They become known
+two clocks after reset with their clock running.
 
 .. list-table:: What each reset does alone
    :header-rows: 1
@@ -755,9 +759,13 @@ shifts in:
      - ``rdata``
      - Read data, 0 for writes and refused requests
 
-An Update-DR with ``valid`` = 1 launches the request unless one is pending. A
-command that arrives while a request is pending is dropped, and the next
-capture shows ``pending`` = 1. While ``done`` = 0 the ``error`` and ``rdata``
+Update-IR and Update-DR take effect at the rising TCK edge that leaves the
+Update state. An Update-DR with ``valid`` = 1 launches the request unless one
+is waiting for its response. Such a command is dropped, and the next capture
+shows ``pending`` = 1. A command taken while the acknowledge of the previous
+request is still high is held and launched once the acknowledge falls. The
+request rises one TCK after the command is stored, so the command is stable a
+full TCK before the core samples it. While ``done`` = 0 the ``error`` and ``rdata``
 fields are 0. If the synchronized core reset is active at Update-DR, nothing
 is launched and the response is ``done`` = 1, ``core_reset`` = 1,
 ``error`` = 1, ``rdata`` = 0.
@@ -2162,6 +2170,16 @@ Bridge
    * - Core in reset at Update-DR
      - Nothing is launched.
      - ``done`` = 1, ``core_reset`` = 1, ``error`` = 1, ``rdata`` = 0
+   * - Core reset while a request is pending
+     - The TCK side ends the command at once instead of waiting for the whole
+       reset. ``met_reset`` is set only if the request had already been
+       raised.
+     - ``done`` = 1, ``core_reset`` = 1, ``error`` = 1, ``rdata`` = 0
+   * - TAP reset, then a new request while the core still performs the old
+       one
+     - The core finishes the old access without acknowledging it, then sees
+       the request low and starts the new one.
+     - The new request's response
 
 A request is therefore performed at most once, and a request that met a reset
 says so. A host that sees ``met_reset`` reads the register again to learn

@@ -105,6 +105,15 @@ Suites
    * - test-top
      - the top-level tests below
      - default
+   * - test-top-model
+     - the built-in set, each built-in alone and a loaded program over every
+       address mode, order, direction, background, loop kind, hammer and a
+       pause, on every instance with faults injected, groups formed by the
+       toggle budget with an overweight instance, down passes over mixed
+       shapes with faults at the last in-range word, byte masks; every
+       FAIL_COUNT, INST_FAIL, STATUS and STEPS compared with the reference
+       model
+     - default
    * - test-campaign-model
      - 5,000 single- and two-cell static faults on fixed seeds against the
        built-in set in the reference model, coverage and every miss printed

@@ -264,6 +264,7 @@ module cmb_top
       .i_overweight   (overweight),
       .i_fail_vec     (fail_vec),
       .i_fail_count   (fail_count),
+      .i_repair_valid (o_repair_valid),
       .o_irq          (o_irq),
       .o_status       (status)
   );

@@ -207,7 +207,7 @@ def run_one(row, timeout):
         return "broken", f"FAIL mutant_{row['id']} wall-clock time-out, not a kill"
     with open(os.path.join(work, "run.out"), "w") as handle:
         handle.write(output)
-    if "BUILD FAILED" in output:
+    if re.search(r"^BUILD FAILED", output, re.M):
         return "broken", f"FAIL mutant_{row['id']} build error, not a kill"
     if re.search(r"^[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
         return "killed", f"PASS mutant_{row['id']} killed by {row['test']}"

@@ -7,6 +7,7 @@
 #include <sys/socket.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <limits>
@@ -55,12 +56,13 @@ typename std::enable_if<std::is_integral<T>::value, uint64_t>::type get_field(co
 
 template <std::size_t W>
 uint64_t get_field(const VlWide<W>& signal, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; ++b) {
-    const int position = lsb + b;
-    if ((signal[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << b;
+  const int first = lsb / 32;
+  int have = 32 - lsb % 32;
+  uint64_t value = static_cast<uint64_t>(signal[first]) >> (lsb % 32);
+  for (int k = first + 1; have < width && k < static_cast<int>(W); ++k, have += 32) {
+    value |= static_cast<uint64_t>(signal[k]) << have;
   }
-  return value;
+  return value & mask_of(width);
 }
 
 template <typename T>
@@ -74,11 +76,14 @@ typename std::enable_if<std::is_integral<T>::value>::type set_field(T& signal, i
 
 template <std::size_t W>
 void set_field(VlWide<W>& signal, int lsb, int width, uint64_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int position = lsb + b;
-    const uint32_t bit = 1u << (position % 32);
-    if ((value >> b) & 1u) signal[position / 32] |= bit;
-    else signal[position / 32] &= ~bit;
+  for (int done = 0; done < width;) {
+    const int position = lsb + done;
+    const int shift = position % 32;
+    const int chunk = std::min(32 - shift, width - done);
+    const uint32_t mask = static_cast<uint32_t>(mask_of(chunk) << shift);
+    const uint32_t bits = static_cast<uint32_t>(((value >> done) & mask_of(chunk)) << shift);
+    signal[position / 32] = (signal[position / 32] & ~mask) | bits;
+    done += chunk;
   }
 }
 

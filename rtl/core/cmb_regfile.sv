@@ -63,6 +63,7 @@ module cmb_regfile
     input logic [NUM_INST-1:0]                 i_overweight,
     input logic [NUM_INST-1:0]                 i_fail_vec,
     input logic [NUM_INST-1:0][FAIL_CNT_W-1:0] i_fail_count,
+    input logic                                i_repair_valid,
 
     output logic        o_irq,
     output status_reg_t o_status
@@ -162,6 +163,7 @@ module cmb_regfile
     status.stopped    = i_stopped;
     status.err_code   = err_code_r;
     status.overweight = |i_overweight;
+    status.repair_valid = i_repair_valid;
   end
 
   // DECODE
@@ -172,8 +174,8 @@ module cmb_regfile
   logic [REG_DATA_W-1:0] read_value;
   logic                  fail_count_hit;
 
-  assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W])
-                        && (32'(acc_addr[INST_W-1:0]) < NUM_INST);
+  // Entries past the build's instance count read 0.
+  assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
 
   always_comb begin
     mapped       = 1'b1;

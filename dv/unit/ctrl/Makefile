@@ -24,7 +24,7 @@ $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $
 $(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
 	@$$< +verilator+quiet > $$@ 2>&1 || true
 	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ || echo "0 passed, 1 failed" >> $$@
-	@echo "$(1) $(2): $$$$(tail -1 $$@)"
+	@echo "$(1) $(2): $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ | tail -n 1)"
 
 RUNS += $(BUILD_DIR)/$(1)_$(2).log
 endef

@@ -97,6 +97,7 @@ module tb_ctrl_regfile;
       .i_overweight   (overweight),
       .i_fail_vec     (fail_vec),
       .i_fail_count   (fail_count),
+      .i_repair_valid (1'b0),
       .o_irq          (irq),
       .o_status       (status)
   );
@@ -187,6 +188,7 @@ module tb_ctrl_regfile;
       .i_overweight   ('0),
       .i_fail_vec     ('0),
       .i_fail_count   ('0),
+      .i_repair_valid (1'b0),
       .o_irq          (),
       .o_status       ()
   );

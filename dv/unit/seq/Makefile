@@ -29,7 +29,7 @@ $(BUILD_DIR)/%/Vcmb_seq_tb: cmb_seq_tb.sv $(call RTL,%)
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_seq_tb
 	@$< > $@ 2>&1 || true
 	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "$*: $$(tail -1 $@)"
+	@echo "$*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
 
 clean:
 	rm -rf $(BUILD_DIR)

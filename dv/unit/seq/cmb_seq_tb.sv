@@ -1063,9 +1063,10 @@ module cmb_seq_tb;
     compact(ref_stream);
     ref_cycles = run_cycles;
 
-    for (int a = 0; a < 3; a++) begin
+    // Aborts 1 and 2 land while the run is still starting and choosing its group.
+    for (int a = 0; a < 5; a++) begin
       int unsigned at;
-      at = (a == 0) ? 3 : ((a == 1) ? 777 : 5000 + 17);
+      at = (a < 3) ? a + 1 : ((a == 3) ? 777 : 5000 + 17);
       begin_case($sformatf("abort_at_%0d", at));
       abort_at = at;
       do_run();
