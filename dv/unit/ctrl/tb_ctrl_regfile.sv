@@ -389,13 +389,19 @@ module tb_ctrl_regfile;
       automatic
       logic [REG_ADDR_W-1:0]
       holes[$] = '{10'h014, 10'h01F, 10'h040, 10'h060, 10'h0C0, 10'h0E0, 10'h100, 10'h200, 10'h3FF};
-      if (N < 32) holes.push_back(REG_FAIL_COUNT + 10'(N));
       foreach (holes[k]) begin
         rd(holes[k], value, err);
         check(err && value == 0, $sformatf("read 0x%03x unmapped", holes[k]));
         wr(holes[k], 32'h1, err);
         check(err, $sformatf("write 0x%03x unmapped", holes[k]));
       end
+    end
+    // FAIL_COUNT entries past the build's instances read 0 and refuse writes
+    if (N < 32) begin
+      rd(REG_FAIL_COUNT + 10'(N), value, err);
+      check(!err && value == 0, $sformatf("read FAIL_COUNT[%0d] past the instances", N));
+      wr(REG_FAIL_COUNT + 10'(N), 32'h1, err);
+      check(err, $sformatf("write FAIL_COUNT[%0d] past the instances", N));
     end
     end_case();
 
