@@ -178,9 +178,13 @@ def apply_row(row, root):
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # The recorded line number locates the row; when edits above it have moved
+    # the line, the nearest line with exactly the old text is taken.
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return False
+    index = min(matches, key=lambda number: abs(number - recorded))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:

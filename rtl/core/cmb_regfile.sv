@@ -153,16 +153,16 @@ module cmb_regfile
   end
 
   always_comb begin
-    status            = '0;
-    status.core_ready = 1'b1;
-    status.busy       = busy_r;
-    status.done       = done_r;
-    status.fail       = fail_r;
-    status.error      = error_r;
-    status.aborted    = aborted_r;
-    status.stopped    = i_stopped;
-    status.err_code   = err_code_r;
-    status.overweight = |i_overweight;
+    status              = '0;
+    status.core_ready   = 1'b1;
+    status.busy         = busy_r;
+    status.done         = done_r;
+    status.fail         = fail_r;
+    status.error        = error_r;
+    status.aborted      = aborted_r;
+    status.stopped      = i_stopped;
+    status.err_code     = err_code_r;
+    status.overweight   = |i_overweight;
     status.repair_valid = i_repair_valid;
   end
 

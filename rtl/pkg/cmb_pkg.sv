@@ -92,45 +92,45 @@ package cmb_pkg;
 
   // Instruction fields, bit 47 down to bit 0
   typedef struct packed {
-    opcode_e                    opcode;     // 47:44
-    logic                       dir;        // 43     0 up, 1 down
-    logic                       order;      // 42     0 column fast, 1 row fast
-    addr_mode_e                 mode;       // 41:40
-    logic [3:0]                 pow_bit;    // 39:36
-    logic [OP_IDX_W-1:0]        last_op;    // 35:33  number of operations minus one
-    logic [HAMMER_W-1:0]        hammer;     // 32:25  extra issues of every write
-    logic                       reserved;   // 24
-    op_t [MAX_OPS-1:0]          ops;        // 23:0   op 0 in bits 2:0
+    opcode_e             opcode;    // 47:44
+    logic                dir;       // 43     0 up, 1 down
+    logic                order;     // 42     0 column fast, 1 row fast
+    addr_mode_e          mode;      // 41:40
+    logic [3:0]          pow_bit;   // 39:36
+    logic [OP_IDX_W-1:0] last_op;   // 35:33  number of operations minus one
+    logic [HAMMER_W-1:0] hammer;    // 32:25  extra issues of every write
+    logic                reserved;  // 24
+    op_t [MAX_OPS-1:0]   ops;       // 23:0   op 0 in bits 2:0
   } elem_instr_t;
 
   typedef struct packed {
-    opcode_e                    opcode;     // 47:44
-    logic [NUM_PATTERNS-1:0]    pat_mask;   // 43:36
-    logic [WALK_W-1:0]          walk_last;  // 35:28
-    logic [27:0]                reserved;   // 27:0
+    opcode_e                 opcode;     // 47:44
+    logic [NUM_PATTERNS-1:0] pat_mask;   // 43:36
+    logic [WALK_W-1:0]       walk_last;  // 35:28
+    logic [27:0]             reserved;   // 27:0
   } bg_instr_t;
 
   typedef struct packed {
-    opcode_e                    opcode;     // 47:44
-    logic [REPEAT_W-1:0]        count;      // 43:28  body runs count + 1 times
-    logic [27:0]                reserved;   // 27:0
+    opcode_e             opcode;    // 47:44
+    logic [REPEAT_W-1:0] count;     // 43:28  body runs count + 1 times
+    logic [27:0]         reserved;  // 27:0
   } rep_instr_t;
 
   typedef struct packed {
-    opcode_e                    opcode;     // 47:44
-    logic [11:0]                reserved;   // 43:32
-    logic [PAUSE_W-1:0]         cycles;     // 31:0   pause lasts cycles + 1
+    opcode_e            opcode;    // 47:44
+    logic [11:0]        reserved;  // 43:32
+    logic [PAUSE_W-1:0] cycles;    // 31:0   pause lasts cycles + 1
   } pause_instr_t;
 
   // ERROR CODES
   typedef enum logic [3:0] {
-    ERR_NONE           = 4'h0,
-    ERR_ILLEGAL_OPCODE = 4'h1,
-    ERR_STACK_OVERFLOW = 4'h2,
+    ERR_NONE            = 4'h0,
+    ERR_ILLEGAL_OPCODE  = 4'h1,
+    ERR_STACK_OVERFLOW  = 4'h2,
     ERR_STACK_UNDERFLOW = 4'h3,
-    ERR_PC_RANGE       = 4'h4,
-    ERR_STEP_BUDGET    = 4'h5,
-    ERR_NO_INSTANCE    = 4'h6
+    ERR_PC_RANGE        = 4'h4,
+    ERR_STEP_BUDGET     = 4'h5,
+    ERR_NO_INSTANCE     = 4'h6
   } err_code_e;
 
   // PROGRAM SOURCE
@@ -142,45 +142,45 @@ package cmb_pkg;
   } prog_src_e;
 
   typedef enum logic [1:0] {
-    ALG_MARCH_CM   = 2'd0,
-    ALG_MARCH_RAW  = 2'd1,
-    ALG_CHECKER    = 2'd2,
-    ALG_ADDR_DEC   = 2'd3
+    ALG_MARCH_CM  = 2'd0,
+    ALG_MARCH_RAW = 2'd1,
+    ALG_CHECKER   = 2'd2,
+    ALG_ADDR_DEC  = 2'd3
   } builtin_alg_e;
 
   // SLOT COMMAND
   typedef struct packed {
-    pattern_e             pattern;
-    logic [WALK_W-1:0]    walk;
-    logic [LFSR_W-1:0]    lfsr;
+    pattern_e          pattern;
+    logic [WALK_W-1:0] walk;
+    logic [LFSR_W-1:0] lfsr;
   } bg_t;
 
   typedef struct packed {
-    logic [PC_W-1:0]      pc;
-    logic [OP_IDX_W-1:0]  op;
-    logic [ITER_W-1:0]    iter;
+    logic [PC_W-1:0]     pc;
+    logic [OP_IDX_W-1:0] op;
+    logic [ITER_W-1:0]   iter;
   } tag_t;
 
   typedef struct packed {
-    op_kind_e             kind;
-    logic                 pol;
-    logic                 first;    // first slot of an element, counters load
-    logic                 advance;  // last slot at an address, counters step after it
-    logic                 clear;    // run start, per-run state clears
-    logic                 dir;
-    logic                 order;
-    addr_mode_e           mode;
-    logic [3:0]           pow_bit;
-    bg_t                  bg;
-    tag_t                 tag;
+    op_kind_e   kind;
+    logic       pol;
+    logic       first;    // first slot of an element, counters load
+    logic       advance;  // last slot at an address, counters step after it
+    logic       clear;    // run start, per-run state clears
+    logic       dir;
+    logic       order;
+    addr_mode_e mode;
+    logic [3:0] pow_bit;
+    bg_t        bg;
+    tag_t       tag;
   } slot_t;
 
   localparam slot_t SLOT_IDLE = '{
-    kind: OP_IDLE,
-    mode: AM_LINEAR,
-    bg: '{pattern: PAT_SOLID, walk: '0, lfsr: '0},
-    tag: '0,
-    default: '0
+      kind: OP_IDLE,
+      mode: AM_LINEAR,
+      bg: '{pattern: PAT_SOLID, walk: '0, lfsr: '0},
+      tag: '0,
+      default: '0
   };
 
   // WRAPPER ADDRESS
@@ -208,8 +208,8 @@ package cmb_pkg;
   } spare_row_t;
 
   typedef struct packed {
-    logic                  en;
-    logic [BIT_IDX_W-1:0]  bit_idx;
+    logic                 en;
+    logic [BIT_IDX_W-1:0] bit_idx;
   } spare_col_t;
 
   typedef struct packed {
@@ -263,96 +263,96 @@ package cmb_pkg;
   } regacc_rsp_t;
 
   // REGISTER MAP (word addresses)
-  localparam logic [REG_ADDR_W-1:0] REG_ID            = 10'h000;
-  localparam logic [REG_ADDR_W-1:0] REG_BUILD         = 10'h001;
-  localparam logic [REG_ADDR_W-1:0] REG_CTRL          = 10'h002;
-  localparam logic [REG_ADDR_W-1:0] REG_MODE          = 10'h003;
-  localparam logic [REG_ADDR_W-1:0] REG_STATUS        = 10'h004;
-  localparam logic [REG_ADDR_W-1:0] REG_INST_SEL      = 10'h005;
+  localparam logic [REG_ADDR_W-1:0] REG_ID = 10'h000;
+  localparam logic [REG_ADDR_W-1:0] REG_BUILD = 10'h001;
+  localparam logic [REG_ADDR_W-1:0] REG_CTRL = 10'h002;
+  localparam logic [REG_ADDR_W-1:0] REG_MODE = 10'h003;
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS = 10'h004;
+  localparam logic [REG_ADDR_W-1:0] REG_INST_SEL = 10'h005;
   localparam logic [REG_ADDR_W-1:0] REG_TOGGLE_BUDGET = 10'h006;
-  localparam logic [REG_ADDR_W-1:0] REG_STEP_BUDGET   = 10'h007;
-  localparam logic [REG_ADDR_W-1:0] REG_RUN_CYCLES    = 10'h008;
-  localparam logic [REG_ADDR_W-1:0] REG_INST_FAIL     = 10'h009;
-  localparam logic [REG_ADDR_W-1:0] REG_UCODE_ADDR    = 10'h00A;
-  localparam logic [REG_ADDR_W-1:0] REG_UCODE_LO      = 10'h00B;
-  localparam logic [REG_ADDR_W-1:0] REG_UCODE_HI      = 10'h00C;
-  localparam logic [REG_ADDR_W-1:0] REG_IRQ_EN        = 10'h00D;
-  localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS    = 10'h00E;
-  localparam logic [REG_ADDR_W-1:0] REG_GROUP         = 10'h00F;
-  localparam logic [REG_ADDR_W-1:0] REG_PC            = 10'h010;
-  localparam logic [REG_ADDR_W-1:0] REG_STEPS         = 10'h011;
-  localparam logic [REG_ADDR_W-1:0] REG_OVERWEIGHT    = 10'h012;
-  localparam logic [REG_ADDR_W-1:0] REG_BYTE_MASK     = 10'h013;
-  localparam logic [REG_ADDR_W-1:0] REG_FAIL_COUNT    = 10'h020;  // + instance, 32 words
-  localparam logic [REG_ADDR_W-1:0] REG_LOG_BASE      = 10'h040;  // diagnostics block
-  localparam logic [REG_ADDR_W-1:0] REG_RA_BASE       = 10'h060;  // repair block
-  localparam logic [REG_ADDR_W-1:0] REG_FUSE_BASE     = 10'h0C0;  // fuse block
-  localparam logic [REG_ADDR_W-1:0] REG_ROM_BASE      = 10'h0E0;  // ROM test block
-  localparam logic [REG_ADDR_W-1:0] REG_LOG_RECORDS   = 10'h100;  // 16 records x 8 words
-  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_WORDS  = 10'h200;  // 32 instances x 4 words
+  localparam logic [REG_ADDR_W-1:0] REG_STEP_BUDGET = 10'h007;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_CYCLES = 10'h008;
+  localparam logic [REG_ADDR_W-1:0] REG_INST_FAIL = 10'h009;
+  localparam logic [REG_ADDR_W-1:0] REG_UCODE_ADDR = 10'h00A;
+  localparam logic [REG_ADDR_W-1:0] REG_UCODE_LO = 10'h00B;
+  localparam logic [REG_ADDR_W-1:0] REG_UCODE_HI = 10'h00C;
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_EN = 10'h00D;
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 10'h00E;
+  localparam logic [REG_ADDR_W-1:0] REG_GROUP = 10'h00F;
+  localparam logic [REG_ADDR_W-1:0] REG_PC = 10'h010;
+  localparam logic [REG_ADDR_W-1:0] REG_STEPS = 10'h011;
+  localparam logic [REG_ADDR_W-1:0] REG_OVERWEIGHT = 10'h012;
+  localparam logic [REG_ADDR_W-1:0] REG_BYTE_MASK = 10'h013;
+  localparam logic [REG_ADDR_W-1:0] REG_FAIL_COUNT = 10'h020;  // + instance, 32 words
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_BASE = 10'h040;  // diagnostics block
+  localparam logic [REG_ADDR_W-1:0] REG_RA_BASE = 10'h060;  // repair block
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_BASE = 10'h0C0;  // fuse block
+  localparam logic [REG_ADDR_W-1:0] REG_ROM_BASE = 10'h0E0;  // ROM test block
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_RECORDS = 10'h100;  // 16 records x 8 words
+  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_WORDS = 10'h200;  // 32 instances x 4 words
 
   // CTRL bits, write one to act, reads zero
-  localparam int unsigned CTRL_START  = 0;
-  localparam int unsigned CTRL_ABORT  = 1;
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_ABORT = 1;
   localparam int unsigned CTRL_RESUME = 2;
 
   // MODE fields
   typedef struct packed {
-    logic [14:0]          reserved;  // 31:17
-    logic                 retest;    // 16     repair and retest
-    logic [3:0]           stop_n;    // 15:12  stop after stop_n + 1 records
-    logic                 stop_en;   // 11
-    logic [6:0]           reserved2; // 10:4
-    builtin_alg_e         alg;       // 3:2
-    prog_src_e            src;       // 1:0
+    logic [14:0]  reserved;   // 31:17
+    logic         retest;     // 16     repair and retest
+    logic [3:0]   stop_n;     // 15:12  stop after stop_n + 1 records
+    logic         stop_en;    // 11
+    logic [6:0]   reserved2;  // 10:4
+    builtin_alg_e alg;        // 3:2
+    prog_src_e    src;        // 1:0
   } mode_reg_t;
 
   // STATUS fields
   typedef struct packed {
-    logic [11:0]          reserved;     // 31:20
-    logic                 repair_valid; // 19
-    logic                 fuse_busy;    // 18
-    logic                 ra_valid;     // 17
-    logic                 overweight;   // 16  an instance exceeded the budget alone
-    logic [3:0]           reserved2;    // 15:12
-    err_code_e            err_code;     // 11:8
-    logic                 reserved3;    // 7
-    logic                 stopped;      // 6
-    logic                 aborted;      // 5
-    logic                 error;        // 4
-    logic                 fail;         // 3
-    logic                 done;         // 2
-    logic                 busy;         // 1
-    logic                 core_ready;   // 0  always one when readable
+    logic [11:0] reserved;      // 31:20
+    logic        repair_valid;  // 19
+    logic        fuse_busy;     // 18
+    logic        ra_valid;      // 17
+    logic        overweight;    // 16  an instance exceeded the budget alone
+    logic [3:0]  reserved2;     // 15:12
+    err_code_e   err_code;      // 11:8
+    logic        reserved3;     // 7
+    logic        stopped;       // 6
+    logic        aborted;       // 5
+    logic        error;         // 4
+    logic        fail;          // 3
+    logic        done;          // 2
+    logic        busy;          // 1
+    logic        core_ready;    // 0  always one when readable
   } status_reg_t;
 
   // IRQ bits
-  localparam int unsigned IRQ_DONE    = 0;
-  localparam int unsigned IRQ_ERROR   = 1;
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_STOPPED = 2;
-  localparam int unsigned IRQ_FUSE    = 3;
+  localparam int unsigned IRQ_FUSE = 3;
 
   // INSTANCE CONFIGURATION
   typedef struct packed {
-    logic [DEPTH_W-1:0]                      depth;      // words, banks * rows * colmux
-    logic [2:0]                              banks;      // 1, 2 or 4
-    logic [DEPTH_W-1:0]                      rows;       // rows per bank, any value
-    logic [4:0]                              colmux;     // 1, 2, 4, 8 or 16
-    logic [BIT_IDX_W:0]                      width;      // data bits, 1 to 144
-    logic [1:0]                              read_lat;   // 1 to 3
-    logic                                    ecc;        // memory corrects internally, bypass in test
-    logic                                    byte_write; // width is a multiple of 8
-    logic [2:0]                              spare_rows; // 0 to 4
-    logic [1:0]                              spare_cols; // 0 to 2
-    logic [WEIGHT_W-1:0]                     weight;     // toggle weight
-    logic [MAX_COLMUX-1:0][COL_W_MAX-1:0]    col_map;    // logical column to physical column
-    logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0]    bit_map;    // logical bit to physical bit
+    logic [DEPTH_W-1:0]                   depth;       // words, banks * rows * colmux
+    logic [2:0]                           banks;       // 1, 2 or 4
+    logic [DEPTH_W-1:0]                   rows;        // rows per bank, any value
+    logic [4:0]                           colmux;      // 1, 2, 4, 8 or 16
+    logic [BIT_IDX_W:0]                   width;       // data bits, 1 to 144
+    logic [1:0]                           read_lat;    // 1 to 3
+    logic                                 ecc;         // memory corrects internally, bypass in test
+    logic                                 byte_write;  // width is a multiple of 8
+    logic [2:0]                           spare_rows;  // 0 to 4
+    logic [1:0]                           spare_cols;  // 0 to 2
+    logic [WEIGHT_W-1:0]                  weight;      // toggle weight
+    logic [MAX_COLMUX-1:0][COL_W_MAX-1:0] col_map;     // logical column to physical column
+    logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] bit_map;     // logical bit to physical bit
   } inst_cfg_t;
 
   typedef struct packed {
-    logic [DEPTH_W-1:0]   depth;
-    logic [BIT_IDX_W:0]   width;
-    logic [1:0]           read_lat;
+    logic [DEPTH_W-1:0] depth;
+    logic [BIT_IDX_W:0] width;
+    logic [1:0]         read_lat;
   } rom_cfg_t;
 
   // CONSTANT HELPERS
@@ -374,7 +374,8 @@ package cmb_pkg;
   endfunction
 
   // Bit order reversed within the instance width
-  function automatic logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] bit_map_reverse(input int unsigned width);
+  function automatic logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] bit_map_reverse(
+      input int unsigned width);
     logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] map;
     for (int unsigned b = 0; b < DATA_W_MAX; b++) begin
       map[b] = (b < width) ? BIT_IDX_W'(width - 1 - b) : BIT_IDX_W'(b);
@@ -405,7 +406,7 @@ package cmb_pkg;
   // fail flag out of the wrapper WRAP_FLAG_LAT cycles later, back at the root after
   // RETURN_LAT more.
   localparam int unsigned WRAP_FRONT_LAT = 3;  // receive, decode, stimulus
-  localparam int unsigned WRAP_CMP_LAT = 2;    // compare 1, compare 2
+  localparam int unsigned WRAP_CMP_LAT = 2;  // compare 1, compare 2
   localparam int unsigned WRAP_FLAG_LAT = WRAP_FRONT_LAT + MAX_READ_LAT + WRAP_CMP_LAT;
   localparam int unsigned RETURN_LAT = 2;
 

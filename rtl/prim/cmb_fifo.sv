@@ -1,23 +1,23 @@
 // Synchronous FIFO with first-word fall-through output and occupancy count.
 module cmb_fifo #(
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned WIDTH = 8,
-  localparam int unsigned PTR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH),
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    localparam int unsigned PTR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH),
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push,
-  input  logic [WIDTH-1:0] i_data,
-  input  logic             i_pop,
-  output logic [WIDTH-1:0] o_data,
-  output logic             o_empty,
-  output logic             o_full,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_empty,
+    output logic             o_full,
+    output logic [CNT_W-1:0] o_count
 );
 
   // STORAGE
-  logic [WIDTH-1:0] entry_r[DEPTH];
+  logic [WIDTH-1:0] entry_r  [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -66,9 +66,12 @@ module cmb_fifo #(
   property p_count_range;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH;
   endproperty
-  assert_no_overflow : assert property (p_no_overflow);
-  assert_no_underflow : assert property (p_no_underflow);
-  assert_count_range : assert property (p_count_range);
+  assert_no_overflow :
+  assert property (p_no_overflow);
+  assert_no_underflow :
+  assert property (p_no_underflow);
+  assert_count_range :
+  assert property (p_count_range);
 `endif
 
 endmodule

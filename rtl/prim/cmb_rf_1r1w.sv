@@ -1,16 +1,16 @@
 // Register file wrapper with one write and one read port, one cycle of read latency.
 module cmb_rf_1r1w #(
-  parameter int unsigned DEPTH = 16,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 16,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // BEHAVIORAL ARRAY

@@ -1,10 +1,10 @@
 // Reset release synchronizer, reset asserts at once and releases after STAGES clocks.
 module cmb_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  output logic o_rst_n
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_rst_n
 );
 
   logic [STAGES-1:0] release_r;

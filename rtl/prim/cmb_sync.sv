@@ -1,13 +1,13 @@
 // Multi-flop synchronizer for level signals entering a clock domain.
 module cmb_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned STAGES = 2,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned STAGES = 2,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_async,
-  output logic [WIDTH-1:0] o_sync
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_async,
+    output logic [WIDTH-1:0] o_sync
 );
 
   logic [STAGES-1:0][WIDTH-1:0] stage_r;
