@@ -9,7 +9,7 @@ YOSYS       ?= yosys
 export TMPDIR := /tmp
 
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
-SUITES      := unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-campaign-model \
+SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-campaign-model \
 	test-campaign
 
 .PHONY: all lint elab test model mutants mutant-tap mutant-seq mutant-regfile mutant-scheduler \
@@ -58,7 +58,7 @@ test:
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
 
-unit-tap unit-seq unit-ctrl unit-wrap: unit-%:
+unit-prim unit-tap unit-seq unit-ctrl unit-wrap: unit-%:
 	@mkdir -p $(TEST_DIR)
 	@$(call UNIT_MAKE,$*) > $(TEST_DIR)/$@.out 2>&1; status=$$?; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \

@@ -68,6 +68,11 @@ Suites
    * - suite
      - contents
      - builds
+   * - unit-prim
+     - FIFO against a queue with full and empty phases and a reset while
+       holding entries, register file against an array with reads and writes
+       on one address, synchronizer and reset synchronizer latency
+     - none
    * - unit-tap
      - every TAP state and TMS arc against an independent state table,
        IDCODE, BYPASS, IR capture, REGACC reads and writes, too-early capture,
