@@ -9,8 +9,8 @@ YOSYS       ?= yosys
 export TMPDIR := /tmp
 
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
-SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-campaign-model \
-	test-campaign
+SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-lean \
+	test-max test-campaign-model test-campaign
 
 .PHONY: all lint elab test model mutants mutant-tap mutant-seq mutant-regfile mutant-scheduler \
 	mutant-fabric mutant-wrap clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
@@ -101,6 +101,15 @@ $(eval $(call tb_rule,top_model,rtl/cmb_default.f,dv/tests/top/cmb_top_model_tes
 
 test-top-model:
 	$(call run_suite,test-top-model,top_model,)
+
+$(eval $(call tb_rule,build_lean,rtl/cmb_lean.f,dv/tests/top/cmb_build_test.cpp))
+$(eval $(call tb_rule,build_max,rtl/cmb_max.f,dv/tests/top/cmb_build_test.cpp))
+
+test-lean:
+	$(call run_suite,test-lean,build_lean,lean)
+
+test-max:
+	$(call run_suite,test-max,build_max,max)
 
 # Fault campaign: the test configuration swaps the build's instance table for
 # 32 small instances, so one run carries one fault in each of them.

@@ -91,8 +91,8 @@ unmapped, and its outputs are driven as below.
    * - ``HAS_APB``
      - APB4 slave
      - APB inputs are ignored. ``o_pready`` is 1, ``o_pslverr`` is 1 and
-       ``o_prdata`` is 0, so a stray access completes with an error instead
-       of hanging the bus.
+       ``o_prdata`` is 0 at all times, in reset too, so a stray access
+       completes with an error instead of hanging the bus.
 
 Shipped builds
 --------------
@@ -117,7 +117,7 @@ the fabric depth in cycles (see `Slot pipeline and latencies`_).
      - The shipped build.
    * - lean
      - 3 (1024 x 32, 384 x 16, 256 x 72), no spares
-     - none active
+     - 1 port, passed through (``BUILD.NUM_ROM`` reads 1)
      - none
      - 1
      - Smallest configuration.
@@ -130,7 +130,7 @@ the fabric depth in cycles (see `Slot pipeline and latencies`_).
    * - pnr
      - 8 ASAP7 fakeram macros (3 x 256x32, 2 x 64x21, 2 x 128x64,
        1 x 2048x39), no spares, column mux 1
-     - none active
+     - 1 port, passed through (``BUILD.NUM_ROM`` reads 1)
      - repair, diagnostics, APB
      - 1
      - Layout. Repair ports are tied off at the layout top.
@@ -380,7 +380,7 @@ synchronizer.
      - out
      - 1
      - ``i_clk``
-     - 0
+     - 0 (1 without ``HAS_APB``)
      - Transfer complete.
    * - ``o_pslverr``
      - out

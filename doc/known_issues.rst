@@ -31,9 +31,8 @@ Checks not run yet
   post-synthesis timing (``make synth``) were run.
 * Coverage, formal proofs and the mutant runs are not in CI yet. The mutant
   table is in ``dv/mutants/mutants.tsv``.
-* The top-level suite runs on the default build only. The lean and max builds
-  are linted, elaborated and synthesized, and their units are tested, but no
-  top-level run is in CI for them.
+* The pnr build has no top-level run. It is linted, elaborated and
+  synthesized.
 
 Test results
 ============

@@ -119,6 +119,13 @@ Suites
        FAIL_COUNT, INST_FAIL, STATUS and STEPS compared with the reference
        model
      - default
+   * - test-lean, test-max
+     - BUILD and reset values, registers of options left out, the APB tied
+       off in lean, the built-in set on every lean instance, March C- on the
+       64K x 144 instance of max with its cycle count, March C- on the other
+       31 max instances with groups formed by the budget, a core reset in
+       mid-run followed by a clean run; results compared with the model
+     - lean, max
    * - test-campaign-model
      - 5,000 single- and two-cell static faults on fixed seeds against the
        built-in set in the reference model, coverage and every miss printed

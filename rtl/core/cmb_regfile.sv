@@ -177,6 +177,11 @@ module cmb_regfile
   // Entries past the build's instance count read 0.
   assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
 
+  // RESUME needs a stopped run, and a ROM run needs the ROM option.
+  logic ctrl_refused;
+  assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped)
+                      | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST));
+
   always_comb begin
     mapped       = 1'b1;
     writable     = 1'b0;
@@ -189,7 +194,7 @@ module cmb_regfile
       REG_CTRL: begin
         writable     = 1'b1;
         run_changing = acc_wdata[CTRL_START];
-        refused      = acc_wdata[CTRL_RESUME] & !i_stopped;
+        refused      = ctrl_refused;
       end
       REG_MODE: begin
         read_value   = mode_r;
@@ -294,9 +299,10 @@ module cmb_regfile
       case (acc_addr)
         REG_MODE: begin
           mode_nxt = '0;
-          mode_nxt.retest = acc_wdata[16];
-          mode_nxt.stop_n = acc_wdata[15:12];
-          mode_nxt.stop_en = acc_wdata[11];
+          // Fields of options left out of the build read 0.
+          mode_nxt.retest = HAS_REPAIR & acc_wdata[16];
+          mode_nxt.stop_n = HAS_DIAG ? acc_wdata[15:12] : '0;
+          mode_nxt.stop_en = HAS_DIAG & acc_wdata[11];
           mode_nxt.alg = builtin_alg_e'(acc_wdata[3:2]);
           mode_nxt.src = prog_src_e'(acc_wdata[1:0]);
         end

@@ -357,7 +357,10 @@ module tb_ctrl_regfile;
 
     begin_case("read-write registers");
     expect_write(REG_MODE, 32'hFFFF_FFFF, 1'b0, "MODE");
-    expect_read(REG_MODE, 32'h0001_F80F, "MODE reserved bits read zero");
+    // retest needs the repair option and the stop fields the diagnostics option
+    expect_read(REG_MODE, 32'h0000_000F | (cmb_cfg_pkg::HAS_REPAIR ? 32'h0001_0000 : 32'h0)
+                | (cmb_cfg_pkg::HAS_DIAG ? 32'h0000_F800 : 32'h0),
+                "MODE reserved bits read zero");
     expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
     expect_write(REG_TOGGLE_BUDGET, 32'h1234_0040, 1'b0, "TOGGLE_BUDGET");
     expect_read(REG_TOGGLE_BUDGET, 32'h0040, "TOGGLE_BUDGET");
