@@ -3,6 +3,7 @@
 BUILDS      ?= default lean max pnr
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
+TEST_JOBS   ?= 4
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
@@ -53,7 +54,7 @@ TEST_DIR := $(abspath $(BUILD_DIR))/test
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.out
-	-@$(MAKE) --no-print-directory -k $(SUITES)
+	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(SUITES)
 	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)

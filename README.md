@@ -67,11 +67,12 @@ Verilator 5.052, slang, Yosys with read_slang, g++ and OpenOCD are needed.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit testbench, the model tests, the top-level tests and the fault campaign; ends with `N passed, N failed` |
+| `make test` | every unit testbench, the model tests, the top-level tests of the default, lean and max builds and the fault campaign; ends with `N passed, N failed` |
+| `make mutants` | the mutant table, each planted fault applied to a copy and run against its test |
 | `make model` | the Murphi model of the hold protocol (Debian package rumur) |
 | `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds |
 
-`.ci/run` runs lint, elab and `make test`.
+`.ci/run` runs lint, elab, `make test` and `make mutants`.
 
 ## Measured results
 
@@ -80,8 +81,11 @@ Verilator 5.052, slang, Yosys with read_slang, g++ and OpenOCD are needed.
 | March C-, instance 0 alone (4096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
 | March C-, instances 0 to 3 in one group | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
 | March C- on 4096 words, sequencer alone | at most 41,024 | 40,977 | `make test` (unit-seq) |
+| March C- on the 64K x 144 instance of the max build with four small ones | at most 10N + 64 = 655,424 | 655,395 | `make test` (test-max) |
+| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | at most 128,064 | 128,035 | `make test` (test-max) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (8 misses, printed) | `make test` (test-campaign-model) |
 | RTL against the reference model, same 5,000 faults in 157 runs plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
+| RTL against the reference model on every instance of the default, lean and max builds (built-ins, loaded programs, groups, byte masks) | every count agrees | all agree | `make test` (test-top-model, test-lean, test-max) |
 | worst setup slack at 450 MHz, slow corner, after synthesis | 0 or more | +752 ps (default), +764 ps (max) | `make synth` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 2,217,053 states, no error | `make model` |
 
