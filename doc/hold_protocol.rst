@@ -118,8 +118,8 @@ root register, fabric and return registers, every FIFO pointer, the vector FIFO,
 count, the overflow counter and the status bits. Pending and logged records are lost. A START
 after the reset runs exactly like the first run after power-up.
 
-Decisions left open by the architecture
----------------------------------------
+Decisions fixed by the model
+----------------------------
 
 - W formula and the registers it assumes, as above.
 - FIFO depth at least W + 1 with hold while free <= W, 16 entries in every build.
@@ -227,9 +227,9 @@ Counterexamples and tests
 -------------------------
 
 Each counterexample below came from the model with one rule changed to the alternative shown,
-and each gives one directed test for the RTL at full size. T1 and T6 follow the architecture
-and the run-control text as first written. The others are implementation choices that the
-architecture left open.
+and each gives one directed test for the RTL at full size. T1 and T6 follow the block's first
+outline of the FIFO sizing and of run control. The others are implementation choices that the
+outline left open.
 
 .. list-table::
    :header-rows: 1
