@@ -9,11 +9,14 @@ table are kept, so later draws only add rows.
 run: applies each active row to a copy of rtl/, builds and runs the row's test
 against the copy, and counts the mutant killed when the test reports a failure
 or its cycle watchdog fires. A build error is reported as such, never as a kill.
+A row with eqy proofs in dv/mutants/equivalence is proved equivalent instead,
+and a row in dv/mutants/waivers.txt is reported with its reason.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -21,6 +24,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+PROOF_DIR = "dv/mutants/equivalence"
+WAIVERS = "dv/mutants/waivers.txt"
 HEADER = ["id", "file", "line", "class", "old", "new", "test", "active"]
 
 # Fixed operator list, tried in this order on a drawn line.
@@ -192,7 +197,45 @@ def apply_row(row, root):
     return True
 
 
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, _, reason = line.strip().partition(" ")
+                    waivers[ident] = reason.strip()
+    return waivers
+
+
+def run_proofs(row, timeout):
+    """Runs the eqy proofs of a row, if it has any; None when there are none."""
+    proofs = sorted(glob.glob(os.path.join(PROOF_DIR, row["id"] + ".eqy"))
+                    + glob.glob(os.path.join(PROOF_DIR, row["id"] + "_*.eqy")))
+    if not proofs:
+        return None
+    for proof in proofs:
+        stem = os.path.splitext(os.path.basename(proof))[0]
+        try:
+            result = subprocess.run(
+                ["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", f"build/eqy/{stem}", proof],
+                capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False
+        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+            return False
+    return True
+
+
 def run_one(row, timeout):
+    proved = run_proofs(row, timeout)
+    waiver = read_waivers().get(row["id"])
+    if proved is not None:
+        if not proved:
+            return "broken", f"FAIL mutant_{row['id']} equivalence proof did not pass"
+        if waiver:
+            return "waived", f"PASS mutant_{row['id']} waived ({waiver}), qualified eqy proof passes"
+        return "proved", f"PASS mutant_{row['id']} proved equivalent by eqy"
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -228,15 +271,17 @@ def command_run(args):
         print("no mutant rows to run")
         print("0 passed, 1 failed")
         return 1
-    counts = {"killed": 0, "survived": 0, "broken": 0, "missing": 0}
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "broken": 0, "missing": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = pool.map(lambda row: run_one(row, args.timeout), rows)
         for outcome, message in results:
             counts[outcome] += 1
             print(message, flush=True)
     not_run = counts["broken"] + counts["missing"]
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {not_run} not run")
-    print(f"{counts['killed']} passed, {counts['survived'] + not_run} failed")
+    resolved = counts["killed"] + counts["proved"] + counts["waived"]
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, {not_run} not run")
+    print(f"{resolved} passed, {counts['survived'] + not_run} failed")
     return 0 if counts["survived"] + not_run == 0 else 1
 
 
