@@ -29,8 +29,13 @@ Checks not run yet
 * ``make pnr`` (layout of the pnr build with the ASAP7 fakeram macros) and the
   gate-level start-from-X check in Icarus. Only synthesis and
   post-synthesis timing (``make synth``) were run.
-* Coverage, formal proofs and the mutant runs are not in CI yet. The mutant
-  table is in ``dv/mutants/mutants.tsv``.
+* Coverage and formal proofs are not in CI yet. The mutant table
+  (``dv/mutants/mutants.tsv``) holds 30 rows drawn from the units whose own
+  tests pass. One row (M11) is waived with its reason in
+  ``dv/mutants/waivers.txt``.
+* The gate-level start-from-X check has not been run, so the bridge's
+  handshake levels leaving reset from X have been shown in RTL simulation
+  with random initial values only.
 * The pnr build has no top-level run. It is linted, elaborated and
   synthesized.
 

@@ -88,6 +88,7 @@ Verilator 5.052, slang, Yosys with read_slang, g++ and OpenOCD are needed.
 | RTL against the reference model on every instance of the default, lean and max builds (built-ins, loaded programs, groups, byte masks) | every count agrees | all agree | `make test` (test-top-model, test-lean, test-max) |
 | worst setup slack at 450 MHz, slow corner, after synthesis | 0 or more | +752 ps (default), +764 ps (max) | `make synth` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 2,217,053 states, no error | `make model` |
+| mutants (30 one-line faults in the tested units) | every one killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
 
 Layout (`make pnr`), coverage, formal proofs and the gate-level start-from-X check have not
 been run yet.
