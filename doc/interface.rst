@@ -667,12 +667,14 @@ is valid in the cycle in which ``o_pready`` is high and is 0 for writes and
 refused reads. ``o_pslverr`` is high for a refused access and for a write
 with ``i_pstrb`` other than 0xF (nothing is written). A transfer waits at most
 two cycles in the access phase while the core is out of reset, because the
-arbiter makes it lose to the TAP at most once. A transfer that is in progress
-when core reset is asserted is held with ``o_pready`` low. It completes after
-the reset ends with ``o_pslverr`` high and is not performed, because the reset
-may have met it after the register had already taken it. This includes a
-transfer whose setup phase fell inside the reset. No master is granted while
-the core is in reset.
+arbiter makes it lose to the TAP at most once. No master is granted while the
+core is in reset, and ``o_pready`` stays low. A transfer whose access phase is
+already open when the core reset arrives completes after the reset with
+``o_pslverr`` high and is not performed, because the reset may have met it
+after the register had already taken it. A transfer whose access phase opens
+inside the reset, including the two cycles in which the reset synchronizer
+still holds the core, waits and is performed normally once the core is out of
+reset. Only ``i_por_n`` clears the slave's record of which case applies.
 
 TAP
 ---
@@ -2273,15 +2275,15 @@ outcome. "Busy" means ``STATUS.busy``.
    * - ``IRQ_STATUS`` clear in the same cycle as a set event
      - The bit stays set.
    * - APB transfer when core reset falls on it
-     - Held with ``o_pready`` low, then completed with ``o_pslverr`` and not
-       performed.
+     - An access phase already open when the reset arrives is held with
+       ``o_pready`` low, then completed with ``o_pslverr`` and not performed.
+       One that opens inside the reset is performed after it.
    * - Access in the first cycle after ``i_rst_n`` ends
      - The reset synchronizer holds the core in reset for two more cycles.
-       An APB transfer whose access phase is open in those cycles waits with
-       ``o_pready`` low and then completes with ``o_pslverr``, not performed.
-       A transfer that starts once the core is out of reset is served against
-       reset values. A TAP request that was already high gets ``met_reset``
-       and is not performed. Applied repair is unchanged.
+       An APB transfer that starts in those cycles waits with ``o_pready``
+       low and is then served against reset values. A TAP request that was
+       already high gets ``met_reset`` and is not performed. Applied repair
+       is unchanged.
    * - Access in the first cycle after ``i_por_n`` ends
      - As for ``i_rst_n``. The power-on load starts in that cycle, so
        ``STATUS.fuse_busy`` reads 1 and START, chain and fuse commands are

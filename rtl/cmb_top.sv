@@ -143,6 +143,7 @@ module cmb_top
     cmb_apb_slave u_apb_slave (
         .i_clk      (i_clk),
         .i_rst_n    (core_rst_n),
+        .i_por_n    (por_rst_n),
         .i_psel     (i_psel),
         .i_penable  (i_penable),
         .i_pwrite   (i_pwrite),

@@ -4,6 +4,7 @@ module cmb_apb_slave
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_por_n,
 
     // APB4
     input  logic                  i_psel,
@@ -32,7 +33,8 @@ module cmb_apb_slave
 
   logic pending_r;  // granted, waiting for ack
   logic reject_r;  // completing with an error, nothing performed
-  logic fresh_r;  // core reset ended during this access phase
+  logic running_r;  // out of core reset in the previous cycle
+  logic met_reset_r;  // this access phase was open when the core reset arrived
 
   logic access;
   logic strobe_bad;
@@ -43,9 +45,10 @@ module cmb_apb_slave
   assign strobe_bad  = i_pwrite & (i_pstrb != 4'hF);
   assign start_ok    = access & !pending_r & !reject_r;
 
-  // An access phase already open when the core reset ended may have been
+  // An access phase already open when the core reset arrived may have been
   // performed before the reset, so it ends with PSLVERR and is not issued again.
-  assign o_req       = start_ok & !strobe_bad & !fresh_r;
+  // One that opened inside the reset was never granted and is performed.
+  assign o_req       = start_ok & !strobe_bad & !met_reset_r;
   assign o_req_write = i_pwrite;
   assign o_req_addr  = i_paddr[11:BYTE_ADDR_W];
   assign o_req_wdata = i_pwdata;
@@ -54,15 +57,29 @@ module cmb_apb_slave
     if (!i_rst_n) begin
       pending_r <= 1'b0;
       reject_r  <= 1'b0;
-      fresh_r   <= 1'b1;
     end else begin
       if (pending_r) begin
         pending_r <= !i_ack;
       end else begin
         pending_r <= o_req & i_gnt;
       end
-      reject_r <= start_ok & (strobe_bad | fresh_r);
-      fresh_r  <= fresh_r & access;
+      reject_r <= start_ok & (strobe_bad | met_reset_r);
+    end
+  end
+
+  // RESET MARK
+  // These two flops must live through a core reset, so only the power-on
+  // reset clears them.
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      running_r   <= 1'b0;
+      met_reset_r <= 1'b0;
+    end else if (!i_rst_n) begin
+      running_r   <= 1'b0;
+      met_reset_r <= met_reset_r | (running_r & access);
+    end else begin
+      running_r   <= 1'b1;
+      met_reset_r <= met_reset_r & access;
     end
   end
 

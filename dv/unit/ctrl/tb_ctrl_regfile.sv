@@ -6,6 +6,7 @@ module tb_ctrl_regfile;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic por_n = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -125,6 +126,7 @@ module tb_ctrl_regfile;
   cmb_apb_slave u_apb (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_por_n    (por_n),
       .i_psel     (psel),
       .i_penable  (penable),
       .i_pwrite   (pwrite),
@@ -291,10 +293,12 @@ module tb_ctrl_regfile;
     penable = 1'b0;
   endtask
 
+  // The first reset is a power-on reset, later ones are core resets alone.
   task automatic do_reset();
     @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
+    por_n = 1'b1;
     rst_n = 1'b1;
   endtask
 
@@ -358,7 +362,8 @@ module tb_ctrl_regfile;
     begin_case("read-write registers");
     expect_write(REG_MODE, 32'hFFFF_FFFF, 1'b0, "MODE");
     // retest needs the repair option and the stop fields the diagnostics option
-    expect_read(REG_MODE, 32'h0000_000F | (cmb_cfg_pkg::HAS_REPAIR ? 32'h0001_0000 : 32'h0)
+    expect_read(REG_MODE,
+                32'h0000_000F | (cmb_cfg_pkg::HAS_REPAIR ? 32'h0001_0000 : 32'h0)
                 | (cmb_cfg_pkg::HAS_DIAG ? 32'h0000_F800 : 32'h0),
                 "MODE reserved bits read zero");
     expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
@@ -684,6 +689,28 @@ module tb_ctrl_regfile;
         @(negedge clk);
       end
       check(ready_in_reset == 0, "PREADY low while in reset");
+      rst_n = 1'b1;
+      #1;
+      while (!pready) begin
+        @(negedge clk);
+        #1;
+      end
+      check(!pslverr, "transfer whose access phase opened inside the reset completes");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check(p_inst_sel == N'(6), "transfer whose access phase opened inside the reset writes");
+      // access phase already open when the reset arrives
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = 12'h014;
+      pwdata = 32'h5;
+      @(negedge clk);
+      penable = 1'b1;
+      rst_n   = 1'b0;
+      repeat (3) @(negedge clk);
       rst_n = 1'b1;
       #1;
       while (!pready) begin
