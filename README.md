@@ -61,7 +61,8 @@ stop and resume, redundancy analysis, repair chain, fuse controller and ROM test
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys with read_slang, g++ and OpenOCD are needed.
+Verilator 5.052, slang, Yosys with read_slang, eqy, g++, Python 3 and OpenOCD are needed. `.ci/run`
+installs OpenOCD from the Debian packages when it is missing.
 
 | command | what it does |
 |---|---|
@@ -81,8 +82,8 @@ Verilator 5.052, slang, Yosys with read_slang, g++ and OpenOCD are needed.
 | March C-, instance 0 alone (4096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
 | March C-, instances 0 to 3 in one group | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
 | March C- on 4096 words, sequencer alone | at most 41,024 | 40,977 | `make test` (unit-seq) |
-| March C- on the 64K x 144 instance of the max build with four small ones | at most 10N + 64 = 655,424 | 655,395 | `make test` (test-max) |
-| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | at most 128,064 | 128,035 | `make test` (test-max) |
+| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max) |
+| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (8 misses, printed) | `make test` (test-campaign-model) |
 | RTL against the reference model, same 5,000 faults in 157 runs plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
 | RTL against the reference model on every instance of the default, lean and max builds (built-ins, loaded programs, groups, byte masks) | every count agrees | all agree | `make test` (test-top-model, test-lean, test-max) |
