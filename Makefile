@@ -10,31 +10,40 @@ YOSYS       ?= yosys
 export TMPDIR := /tmp
 
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
+
+# The default build with one option left out, by parameter override of the
+# same file list. A variant name maps to its parameter, no-repair to HAS_REPAIR.
+VARIANTS    := no-repair no-diag no-rom no-apb
+variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-lean \
 	test-max test-campaign-model test-campaign
 
-.PHONY: all lint elab test model mutants mutant-tap mutant-seq mutant-regfile mutant-scheduler \
+.PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
 	mutant-fabric mutant-wrap clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
 	$(SUITES)
 
 all: lint elab test
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: $(words $(BUILDS)) builds clean"
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-default-,$(VARIANTS))
+	@echo "lint: $(words $(BUILDS)) builds and $(words $(VARIANTS)) variants clean"
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/cmb_$*.f
 	$(SLANG) -q --top cmb_top -f rtl/cmb_$*.f
 
+$(addprefix lint-default-,$(VARIANTS)): lint-default-%:
+	$(VERILATOR) $(VFLAGS_LINT) -G$(call variant_param,$*)=0 -f rtl/cmb_default.f
+	$(SLANG) -q --top cmb_top -G $(call variant_param,$*)=0 -f rtl/cmb_default.f
+
 # ELABORATION
 # Yosys reads the build, fails on latches, combinational loops and multiple
 # drivers (check -assert), and on any net that the frontend tied to x because
 # nothing drives it. Those ties are module-level connections, whereas the x
 # defaults of full-case multiplexers sit on cell ports and are not matched.
-elab: $(addprefix elab-,$(BUILDS))
-	@echo "elab: $(words $(BUILDS)) builds clean"
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-default-,$(VARIANTS))
+	@echo "elab: $(words $(BUILDS)) builds and $(words $(VARIANTS)) variants clean"
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -44,6 +53,16 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  write_rtlil $(BUILD_DIR)/elab/$*.il"
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD_DIR)/elab/$*.il; then \
 	  echo "elab-$*: undriven nets above"; exit 1; fi
+
+$(addprefix elab-default-,$(VARIANTS)): elab-default-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/default-$*.log -p "read_slang -D SYNTHESIS --top cmb_top \
+	  -G $(call variant_param,$*)=0 -f rtl/cmb_default.f; \
+	  hierarchy -check -top cmb_top; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  write_rtlil $(BUILD_DIR)/elab/default-$*.il"
+	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD_DIR)/elab/default-$*.il; then \
+	  echo "elab-default-$*: undriven nets above"; exit 1; fi
 
 # TESTS
 # Every suite writes its output to $(BUILD_DIR)/test/<suite>.out and ends it

@@ -23,4 +23,9 @@ rtl/wrap/cmb_wrap_addr.sv
 rtl/wrap/cmb_wrap_bg.sv
 rtl/wrap/cmb_wrap_cmp.sv
 rtl/wrap/cmb_wrapper.sv
+rtl/diag/cmb_collector.sv
+rtl/repair/cmb_ra.sv
+rtl/repair/cmb_repair_ctrl.sv
+rtl/repair/cmb_fuse_ctrl.sv
+rtl/rom/cmb_rom_ctrl.sv
 rtl/cmb_top.sv

@@ -210,6 +210,26 @@ module cmb_top
   err_code_e                                       err_code;
   logic                                            aborted;
   logic                                            stopped;
+  logic                                            pass_start;
+  logic                                            pass_end;
+  logic                                            retest_pass;
+  logic                                            retest_go;
+  logic                                            grp_end;
+  logic                                            rewind;
+  logic                                            capture_idle;
+  logic                                            rom_run;
+  logic                                            rom_sel_empty;
+  logic        [      DEPTH_W-1:0]                 rom_len;
+  logic                                            rom_mismatch;
+  logic                                            ra_valid;
+  logic                                            fuse_busy;
+  logic                                            fuse_irq;
+  logic                                            chain_busy;
+  reg_req_t                                        reg_req;
+  reg_rsp_t                                        diag_rsp;
+  reg_rsp_t                                        repair_rsp;
+  reg_rsp_t                                        fuse_rsp;
+  reg_rsp_t                                        rom_rsp;
   logic        [         PC_W-1:0]                 pc;
   logic        [STACK_DEPTH_W-1:0]                 stack_depth;
   logic        [       STEP_W-1:0]                 steps;
@@ -257,7 +277,6 @@ module cmb_top
       .i_done_pulse   (done_pulse),
       .i_err_code     (err_code),
       .i_aborted      (aborted),
-      .i_stopped      (stopped),
       .i_pc           (pc),
       .i_stack_depth  (stack_depth),
       .i_steps        (steps),
@@ -266,6 +285,18 @@ module cmb_top
       .i_fail_vec     (fail_vec),
       .i_fail_count   (fail_count),
       .i_repair_valid (o_repair_valid),
+      .i_pass_start   (pass_start),
+      .i_stopped_diag (stopped),
+      .i_ra_valid     (ra_valid),
+      .i_fuse_busy    (fuse_busy),
+      .i_chain_busy   (chain_busy),
+      .i_fuse_irq     (fuse_irq),
+      .i_rom_mismatch (rom_mismatch),
+      .o_reg_req      (reg_req),
+      .i_diag_rsp     (diag_rsp),
+      .i_repair_rsp   (repair_rsp),
+      .i_fuse_rsp     (fuse_rsp),
+      .i_rom_rsp      (rom_rsp),
       .o_irq          (o_irq),
       .o_status       (status)
   );
@@ -280,8 +311,8 @@ module cmb_top
       .i_rst_n        (core_rst_n),
       .i_start        (seq_start),
       .i_abort        (seq_abort),
-      .i_resume       (seq_resume),
       .i_mode         (mode),
+      .i_retest_en    (HAS_REPAIR),
       .i_step_budget  (step_budget),
       .i_ucode_we     (ucode_we),
       .i_ucode_addr   (ucode_addr),
@@ -295,13 +326,22 @@ module cmb_top
       .o_grp_next     (grp_next),
       .o_run_active   (run_active),
       .o_run_start    (run_start),
+      .o_rewind       (rewind),
+      .i_capture_idle (capture_idle),
+      .o_pass_start   (pass_start),
+      .o_pass_end     (pass_end),
+      .i_retest_go    (retest_go),
+      .o_retest_pass  (retest_pass),
+      .o_grp_end      (grp_end),
+      .i_rom_sel_empty(rom_sel_empty),
+      .i_rom_len      (rom_len),
+      .o_rom_run      (rom_run),
       .o_slot         (root_slot),
       .i_hold         (hold),
       .o_busy         (seq_busy),
       .o_done_pulse   (done_pulse),
       .o_err_code     (err_code),
       .o_aborted      (aborted),
-      .o_stopped      (stopped),
       .o_pc           (pc),
       .o_stack_depth  (stack_depth),
       .o_steps        (steps)
@@ -313,6 +353,7 @@ module cmb_top
       .i_inst_sel     (inst_sel),
       .i_toggle_budget(toggle_budget),
       .i_run_start    (run_start),
+      .i_rewind       (rewind),
       .i_run_active   (run_active),
       .i_grp_next     (grp_next),
       .o_grp_valid    (grp_valid),
@@ -326,10 +367,15 @@ module cmb_top
   );
 
   // BROADCAST FABRIC
+  // The collector's holds skip the return tree and meet the tree's hold here.
   slot_t [NUM_INST-1:0] wrap_slot;
   logic  [NUM_INST-1:0] member;
   logic  [NUM_INST-1:0] fail_flag;
   logic  [NUM_INST-1:0] hold_req;
+  logic                 tree_hold;
+  logic                 capture_hold;
+
+  assign hold = tree_hold | capture_hold;
 
   cmb_fabric u_fabric (
       .i_clk      (i_clk),
@@ -341,15 +387,19 @@ module cmb_top
       .i_fail_flag(fail_flag),
       .i_hold_req (hold_req),
       .o_fail_vec (fail_vec),
-      .o_hold     (hold)
+      .o_hold     (tree_hold)
   );
 
   // MEMORY WRAPPERS
-  logic      [NUM_INST-1:0]                 cmp_valid;
-  logic      [NUM_INST-1:0][DATA_W_MAX-1:0] cmp_bits;
-  mem_addr_t [NUM_INST-1:0]                 cmp_addr;
-  tag_t      [NUM_INST-1:0]                 cmp_tag;
-  bg_t       [NUM_INST-1:0]                 cmp_bg;
+  logic         [NUM_INST-1:0]                 cmp_valid;
+  logic         [NUM_INST-1:0][DATA_W_MAX-1:0] cmp_bits;
+  mem_addr_t    [NUM_INST-1:0]                 cmp_addr;
+  tag_t         [NUM_INST-1:0]                 cmp_tag;
+  bg_t          [NUM_INST-1:0]                 cmp_bg;
+  logic         [NUM_INST-1:0]                 fifo_pop;
+  fail_entry_t  [NUM_INST-1:0]                 fifo_entry;
+  logic                                        repair_update;
+  repair_word_t [NUM_INST-1:0]                 repair_segment;
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wrap
     cmb_wrapper #(
@@ -370,6 +420,10 @@ module cmb_top
         .o_cmp_addr      (cmp_addr[i]),
         .o_cmp_tag       (cmp_tag[i]),
         .o_cmp_bg        (cmp_bg[i]),
+        .i_fifo_pop      (fifo_pop[i]),
+        .o_fifo_entry    (fifo_entry[i]),
+        .i_repair_update (repair_update),
+        .i_repair_word   (repair_segment[i]),
         .o_mem_ce        (o_mem_ce[i]),
         .o_mem_we        (o_mem_we[i]),
         .o_mem_addr      (o_mem_addr[i]),
@@ -388,24 +442,201 @@ module cmb_top
     );
   end
 
-  // UNITS NOT PRESENT
-  // Compare results feed fail capture and repair analysis, which are not in
-  // this top yet. Fuse and ROM ports stay idle and functional. With no repair
-  // to load, repair-valid follows the power-on reset as in a build without
-  // HAS_REPAIR, so functional traffic is not held off.
-  assign o_repair_valid  = por_rst_n;
-  assign o_fuse_addr     = '0;
-  assign o_fuse_sense    = 1'b0;
-  assign o_fuse_pgm      = 1'b0;
-  assign o_fuse_bit      = '0;
+  // FAIL CAPTURE
+  if (HAS_DIAG) begin : g_diag
+    cmb_collector u_collector (
+        .i_clk       (i_clk),
+        .i_rst_n     (core_rst_n),
+        .i_pass_start(pass_start),
+        .i_abort     (seq_abort),
+        .i_resume    (seq_resume),
+        .i_mode      (mode),
+        .i_fail_vec  (fail_vec),
+        .i_cmp_tag   (cmp_tag[0]),
+        .i_cmp_bg    (cmp_bg[0]),
+        .o_fifo_pop  (fifo_pop),
+        .i_fifo_entry(fifo_entry),
+        .o_hold      (capture_hold),
+        .o_idle      (capture_idle),
+        .o_stopped   (stopped),
+        .i_reg_req   (reg_req),
+        .o_reg_rsp   (diag_rsp)
+    );
+  end else begin : g_no_diag
+    assign fifo_pop     = '0;
+    assign capture_hold = 1'b0;
+    assign capture_idle = 1'b1;
+    assign stopped      = 1'b0;
+    assign diag_rsp     = REG_RSP_NONE;
 
-  assign o_rom_ce        = i_fn_rom_ce;
-  assign o_rom_addr      = i_fn_rom_addr;
-  assign o_rom_test_mode = '0;
-  assign o_fn_rom_rdata  = i_rom_rdata;
+    logic unused_diag;
+    assign unused_diag = ^{seq_resume, fifo_entry};
+  end
+
+  // REPAIR
+  if (HAS_REPAIR) begin : g_repair
+    logic         [NUM_INST-1:0] ra_inst_valid;
+    logic         [NUM_INST-1:0] ra_inst_busy;
+    ra_verdict_e  [NUM_INST-1:0] ra_verdict;
+    repair_word_t [NUM_INST-1:0] ra_word;
+    logic                        chain_update;
+    logic                        seg_clear;
+    logic                        seg_write;
+    logic         [  INST_W-1:0] seg_inst;
+    repair_word_t                seg_word;
+    logic                        fuse_update;
+    logic         [NUM_INST-1:0] prog_qualify;
+    logic         [  INST_W-1:0] prog_inst;
+    repair_word_t                prog_word;
+
+    for (genvar i = 0; i < NUM_INST; i++) begin : g_ra
+      localparam inst_cfg_t CFG = cmb_cfg_pkg::INST[i];
+
+      cmb_ra #(
+          .SPARE_ROWS(int'(CFG.spare_rows)),
+          .SPARE_COLS(int'(CFG.spare_cols)),
+          .WIDTH     (int'(CFG.width)),
+          .BANK_W    ($clog2(int'(CFG.banks))),
+          .ROW_W     ($clog2(int'(CFG.rows)))
+      ) u_ra (
+          .i_clk       (i_clk),
+          .i_rst_n     (core_rst_n),
+          .i_pass_start(pass_start),
+          .i_seed      (o_mem_repair[i]),
+          .i_seal      (grp_end && grp_mask[i]),
+          .i_cmp_valid (cmp_valid[i]),
+          .i_cmp_bits  (cmp_bits[i]),
+          .i_cmp_addr  (cmp_addr[i]),
+          .o_busy      (ra_inst_busy[i]),
+          .o_valid     (ra_inst_valid[i]),
+          .o_verdict   (ra_verdict[i]),
+          .o_word      (ra_word[i])
+      );
+    end
+
+    cmb_repair_ctrl u_repair_ctrl (
+        .i_clk           (i_clk),
+        .i_rst_n         (core_rst_n),
+        .i_reg_req       (reg_req),
+        .o_reg_rsp       (repair_rsp),
+        .i_run_busy      (status.busy),
+        .i_fuse_busy     (fuse_busy),
+        .i_pass_start    (pass_start),
+        .i_retest_pass   (retest_pass),
+        .i_inst_sel      (inst_sel),
+        .i_pass_end      (pass_end),
+        .o_retest_go     (retest_go),
+        .i_ra_valid      (ra_inst_valid),
+        .i_ra_busy       (ra_inst_busy),
+        .i_ra_verdict    (ra_verdict),
+        .i_ra_word       (ra_word),
+        .o_ra_valid      (ra_valid),
+        .i_applied       (o_mem_repair),
+        .o_update        (chain_update),
+        .o_segment       (repair_segment),
+        .o_chain_busy    (chain_busy),
+        .i_fuse_seg_clear(seg_clear),
+        .i_fuse_seg_write(seg_write),
+        .i_fuse_seg_inst (seg_inst),
+        .i_fuse_seg_word (seg_word),
+        .i_fuse_update   (fuse_update),
+        .o_prog_qualify  (prog_qualify),
+        .i_prog_inst     (prog_inst),
+        .o_prog_word     (prog_word)
+    );
+
+    cmb_fuse_ctrl u_fuse_ctrl (
+        .i_clk         (i_clk),
+        .i_rst_n       (core_rst_n),
+        .i_por_n       (por_rst_n),
+        .i_reg_req     (reg_req),
+        .o_reg_rsp     (fuse_rsp),
+        .i_run_busy    (status.busy),
+        .i_chain_busy  (chain_busy),
+        .i_ra_valid    (ra_valid),
+        .i_chain_update(chain_update),
+        .o_busy        (fuse_busy),
+        .o_irq         (fuse_irq),
+        .o_repair_valid(o_repair_valid),
+        .o_fuse_addr   (o_fuse_addr),
+        .o_fuse_sense  (o_fuse_sense),
+        .i_fuse_rdata  (i_fuse_rdata),
+        .o_fuse_pgm    (o_fuse_pgm),
+        .o_fuse_bit    (o_fuse_bit),
+        .o_seg_clear   (seg_clear),
+        .o_seg_write   (seg_write),
+        .o_seg_inst    (seg_inst),
+        .o_seg_word    (seg_word),
+        .o_update      (fuse_update),
+        .i_prog_qualify(prog_qualify),
+        .o_prog_inst   (prog_inst),
+        .i_prog_word   (prog_word)
+    );
+
+    // The chain and the fuse load never run together, because each refuses to
+    // start while the other is busy.
+    assign repair_update = chain_update | fuse_update;
+  end else begin : g_no_repair
+    assign repair_update  = 1'b0;
+    assign repair_segment = '0;
+    assign retest_go      = 1'b0;
+    assign ra_valid       = 1'b0;
+    assign chain_busy     = 1'b0;
+    assign fuse_busy      = 1'b0;
+    assign fuse_irq       = 1'b0;
+    assign repair_rsp     = REG_RSP_NONE;
+    assign fuse_rsp       = REG_RSP_NONE;
+    assign o_repair_valid = por_rst_n;
+    assign o_fuse_addr    = '0;
+    assign o_fuse_sense   = 1'b0;
+    assign o_fuse_pgm     = 1'b0;
+    assign o_fuse_bit     = '0;
+
+    logic unused_repair;
+    assign unused_repair = ^{
+      cmp_valid, cmp_bits, cmp_addr, i_fuse_rdata, pass_end, retest_pass, grp_end
+    };
+  end
+
+  // ROM TEST
+  if (HAS_ROM) begin : g_rom
+    cmb_rom_ctrl u_rom_ctrl (
+        .i_clk          (i_clk),
+        .i_rst_n        (core_rst_n),
+        .i_reg_req      (reg_req),
+        .o_reg_rsp      (rom_rsp),
+        .i_run_busy     (status.busy),
+        .i_rom_run      (rom_run),
+        .i_run_start    (run_start),
+        .i_done_pulse   (done_pulse),
+        .i_slot         (root_slot),
+        .o_sel_empty    (rom_sel_empty),
+        .o_sweep_len    (rom_len),
+        .o_mismatch     (rom_mismatch),
+        .o_rom_ce       (o_rom_ce),
+        .o_rom_addr     (o_rom_addr),
+        .i_rom_rdata    (i_rom_rdata),
+        .o_rom_test_mode(o_rom_test_mode),
+        .i_fn_rom_ce    (i_fn_rom_ce),
+        .i_fn_rom_addr  (i_fn_rom_addr),
+        .o_fn_rom_rdata (o_fn_rom_rdata)
+    );
+  end else begin : g_no_rom
+    assign rom_rsp         = REG_RSP_NONE;
+    assign rom_sel_empty   = 1'b1;
+    assign rom_len         = '0;
+    assign rom_mismatch    = 1'b0;
+    assign o_rom_ce        = i_fn_rom_ce;
+    assign o_rom_addr      = i_fn_rom_addr;
+    assign o_rom_test_mode = '0;
+    assign o_fn_rom_rdata  = i_rom_rdata;
+
+    logic unused_rom;
+    assign unused_rom = ^{rom_run};
+  end
 
   logic unused;
-  assign unused = ^{cmp_valid, cmp_bits, cmp_addr, cmp_tag, cmp_bg, i_fuse_rdata, status};
+  assign unused = ^{cmp_tag, cmp_bg, status, reg_req, run_start, done_pulse, root_slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -2,6 +2,10 @@
 module cmb_tb_top
   import cmb_pkg::*;
 #(
+    parameter bit HAS_REPAIR = cmb_cfg_pkg::HAS_REPAIR,
+    parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
+    parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
+    parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
     localparam int unsigned N = cmb_cfg_pkg::NUM_INST,
     localparam int unsigned R = cmb_cfg_pkg::NUM_ROM
 ) (
@@ -58,7 +62,12 @@ module cmb_tb_top
     output logic         [          R-1:0][DATA_W_MAX-1:0] o_fn_rom_rdata
 );
 
-  cmb_top u_top (
+  cmb_top #(
+      .HAS_REPAIR(HAS_REPAIR),
+      .HAS_DIAG  (HAS_DIAG),
+      .HAS_ROM   (HAS_ROM),
+      .HAS_APB   (HAS_APB)
+  ) u_top (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_por_n         (i_por_n),
@@ -133,10 +142,10 @@ module cmb_tb_top
   function automatic int cmb_tb_options();
     return {
       28'd0,
-      cmb_cfg_pkg::HAS_APB,
-      cmb_cfg_pkg::HAS_ROM,
-      cmb_cfg_pkg::HAS_DIAG,
-      cmb_cfg_pkg::HAS_REPAIR
+      HAS_APB,
+      HAS_ROM,
+      HAS_DIAG,
+      HAS_REPAIR
     };
   endfunction
 

@@ -53,7 +53,6 @@ module cmb_regfile
     input logic                          i_done_pulse,
     input err_code_e                     i_err_code,
     input logic                          i_aborted,
-    input logic                          i_stopped,
     input logic      [         PC_W-1:0] i_pc,
     input logic      [STACK_DEPTH_W-1:0] i_stack_depth,
     input logic      [       STEP_W-1:0] i_steps,
@@ -64,6 +63,20 @@ module cmb_regfile
     input logic [NUM_INST-1:0]                 i_fail_vec,
     input logic [NUM_INST-1:0][FAIL_CNT_W-1:0] i_fail_count,
     input logic                                i_repair_valid,
+    input logic                                i_pass_start,    // START or the retest pass
+    input logic                                i_stopped_diag,  // fail capture stopped
+    input logic                                i_ra_valid,
+    input logic                                i_fuse_busy,
+    input logic                                i_chain_busy,
+    input logic                                i_fuse_irq,
+    input logic                                i_rom_mismatch,  // valid with i_done_pulse
+
+    // Option register blocks
+    output reg_req_t o_reg_req,
+    input  reg_rsp_t i_diag_rsp,
+    input  reg_rsp_t i_repair_rsp,
+    input  reg_rsp_t i_fuse_rsp,
+    input  reg_rsp_t i_rom_rsp,
 
     output logic        o_irq,
     output status_reg_t o_status
@@ -160,9 +173,11 @@ module cmb_regfile
     status.fail         = fail_r;
     status.error        = error_r;
     status.aborted      = aborted_r;
-    status.stopped      = i_stopped;
+    status.stopped      = i_stopped_diag;
     status.err_code     = err_code_r;
     status.overweight   = |i_overweight;
+    status.ra_valid     = i_ra_valid;
+    status.fuse_busy    = i_fuse_busy;
     status.repair_valid = i_repair_valid;
   end
 
@@ -177,10 +192,21 @@ module cmb_regfile
   // Entries past the build's instance count read 0.
   assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
 
-  // RESUME needs a stopped run, and a ROM run needs the ROM option.
+  // RESUME needs a stopped run, a ROM run needs the ROM option, and START
+  // waits for the chain and the fuse controller.
   logic ctrl_refused;
-  assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped)
-                      | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST));
+  assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped_diag)
+                      | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST))
+                      | (acc_wdata[CTRL_START] & (i_fuse_busy | i_chain_busy));
+
+  // Option blocks map disjoint ranges, so at most one of them hits.
+  reg_rsp_t blk_rsp;
+  assign blk_rsp = i_diag_rsp | i_repair_rsp | i_fuse_rsp | i_rom_rsp;
+
+  assign o_reg_req.valid = acc_valid;
+  assign o_reg_req.write = acc_write;
+  assign o_reg_req.addr  = acc_addr;
+  assign o_reg_req.wdata = acc_wdata;
 
   always_comb begin
     mapped       = 1'b1;
@@ -254,6 +280,10 @@ module cmb_regfile
       default: begin
         if (fail_count_hit) begin
           read_value = REG_DATA_W'(fail_count_all[acc_addr[INST_W-1:0]]);
+        end else if (blk_rsp.hit) begin
+          read_value = blk_rsp.rdata;
+          writable   = 1'b1;
+          refused    = blk_rsp.err;
         end else begin
           mapped = 1'b0;
         end
@@ -332,8 +362,8 @@ module cmb_regfile
     irq_set = '0;
     irq_set[IRQ_DONE] = i_done_pulse;
     irq_set[IRQ_ERROR] = i_done_pulse && (i_err_code != ERR_NONE);
-    irq_set[IRQ_STOPPED] = i_stopped & !stopped_q_r;
-    irq_set[IRQ_FUSE] = 1'b0;  // fuse controller not present
+    irq_set[IRQ_STOPPED] = i_stopped_diag & !stopped_q_r;
+    irq_set[IRQ_FUSE] = i_fuse_irq;
     irq_clear = (write_en && (acc_addr == REG_IRQ_STATUS)) ? acc_wdata[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
   end
@@ -370,7 +400,7 @@ module cmb_regfile
       irq_status_r <= irq_status_nxt;
       irq_r        <= |(irq_status_nxt & irq_en_nxt);
       byte_mask_r  <= byte_mask_nxt;
-      stopped_q_r  <= i_stopped;
+      stopped_q_r  <= i_stopped_diag;
     end
   end
 
@@ -408,11 +438,12 @@ module cmb_regfile
         inst_fail_r  <= '0;
       end else if (busy_r) begin
         run_cycles_r <= run_cycles_r + 1'b1;
-        inst_fail_r  <= inst_fail_r | i_fail_vec;
+        // The retest pass reports only its own fails.
+        inst_fail_r  <= (i_pass_start ? '0 : inst_fail_r) | i_fail_vec;
         if (i_done_pulse) begin
           busy_r     <= 1'b0;
           done_r     <= 1'b1;
-          fail_r     <= |(inst_fail_r | i_fail_vec);
+          fail_r     <= |(inst_fail_r | i_fail_vec) | i_rom_mismatch;
           error_r    <= i_err_code != ERR_NONE;
           aborted_r  <= i_aborted;
           err_code_r <= i_err_code;

@@ -10,6 +10,7 @@ module cmb_scheduler
     input logic [NUM_INST-1:0] i_inst_sel,
     input logic [BUDGET_W-1:0] i_toggle_budget,
     input logic                i_run_start,
+    input logic                i_rewind,  // retest pass, groups run again from the first
     input logic                i_run_active,
     input logic                i_grp_next,
 
@@ -70,7 +71,7 @@ module cmb_scheduler
   // once the run has ended.
   assign config_changed = (i_inst_sel != sel_q_r) || (i_toggle_budget != budget_q_r);
   assign restart = config_changed & !i_run_active;
-  assign run_end = run_active_q_r & !i_run_active;
+  assign run_end = (run_active_q_r & !i_run_active) | i_rewind;
 
   // GROUP STATE
   logic [NUM_INST-1:0] pending_r;  // selected, not yet in a formed group

@@ -9,11 +9,10 @@ module cmb_sequencer
     input logic                    i_start,
     input logic                    i_abort,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Resume belongs to stop mode, which this sequencer does not enter yet.
-    input logic                    i_resume,
-    // Only the program source and algorithm fields of MODE act here.
+    // Only the program source, algorithm and retest fields of MODE act here.
     input mode_reg_t               i_mode,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    i_retest_en,  // retest allowed in this build
     input logic      [ STEP_W-1:0] i_step_budget,
     input logic                    i_ucode_we,
     input logic      [   PC_W-1:0] i_ucode_addr,
@@ -29,6 +28,20 @@ module cmb_sequencer
     output logic                             o_grp_next,
     output logic                             o_run_active,
     output logic                             o_run_start,
+    output logic                             o_rewind,     // scheduler back to the first group
+
+    // passes, fail capture and repair
+    input  logic i_capture_idle,  // fail capture holds nothing
+    output logic o_pass_start,    // START accepted or the retest pass begins
+    output logic o_pass_end,      // test pass of a retest run drained
+    input  logic i_retest_go,     // repair applied, retest pass may begin
+    output logic o_retest_pass,   // the current pass is the retest pass
+    output logic o_grp_end,       // the current group has drained
+
+    // ROM run
+    input  logic               i_rom_sel_empty,
+    input  logic [DEPTH_W-1:0] i_rom_len,
+    output logic               o_rom_run,
 
     // fabric
     output slot_t o_slot,
@@ -39,7 +52,6 @@ module cmb_sequencer
     output logic                   o_done_pulse,
     output err_code_e              o_err_code,
     output logic                   o_aborted,
-    output logic                   o_stopped,
     output logic      [  PC_W-1:0] o_pc,
     output logic      [       2:0] o_stack_depth,
     output logic      [STEP_W-1:0] o_steps
@@ -56,7 +68,9 @@ module cmb_sequencer
     ST_START,  // issue the clear slot, check the selection
     ST_GROUP,  // wait for the scheduler's group, fetch the entry
     ST_RUN,
-    ST_DRAIN
+    ST_DRAIN,
+    ST_ROM,    // ROM sweep, one read slot per address
+    ST_RETEST  // test pass over, wait for the repair to be applied
   } state_e;
 
   // STATE
@@ -67,6 +81,14 @@ module cmb_sequencer
   logic                        aborted_r;
   logic                        run_start_r;
   logic                        grp_last_r;
+  logic                        rom_run_r;
+  logic                        retest_r;       // a retest pass is still to come
+  logic                        retest_pass_r;
+  logic                        pass_start_r;
+  logic                        pass_end_r;
+  logic                        rewind_r;
+  logic      [    DEPTH_W-1:0] rom_left_r;
+  logic                        rom_first_r;
   logic      [     STEP_W-1:0] steps_r;
   logic      [     STEP_W-1:0] group_steps_r;
   logic      [     STEP_W-1:0] budget_m1_r;
@@ -110,6 +132,8 @@ module cmb_sequencer
   logic                        redirect;
   logic                        group_accept;
   logic                        drain_done;
+  logic                        drain_ok;
+  logic                        to_retest;
   logic      [ ADDR_W_MAX-1:0] elem_len_m1;
 
   assign step        = !i_hold;
@@ -137,7 +161,10 @@ module cmb_sequencer
   assign finish_program = exec && (dec_opcode == OPC_END) && dec_final;
   assign redirect = exec && (dec_opcode == OPC_BG_END || dec_opcode == OPC_REP_END) && loop_more;
   assign group_accept = (state_r == ST_GROUP) && step && !i_abort && i_grp_valid;
-  assign drain_done = (state_r == ST_DRAIN) && (drain_left_r == '0) && (step || aborted_r);
+  // The drain also waits for fail capture, so no record outlives its run.
+  assign drain_ok = (drain_left_r == '0) && (step || aborted_r) && i_capture_idle;
+  assign drain_done = (state_r == ST_DRAIN) && drain_ok;
+  assign to_retest = drain_done && final_r && retest_r && !aborted_r && (err_code_r == ERR_NONE);
 
   // Each view of the decoded word reads only its own fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,17 +186,32 @@ module cmb_sequencer
       aborted_r    <= 1'b0;
       run_start_r  <= 1'b0;
       grp_last_r   <= 1'b0;
+      rom_run_r     <= 1'b0;
+      retest_r      <= 1'b0;
+      retest_pass_r <= 1'b0;
+      pass_start_r  <= 1'b0;
+      pass_end_r    <= 1'b0;
+      rewind_r      <= 1'b0;
+      rom_left_r    <= '0;
+      rom_first_r   <= 1'b0;
     end else begin
-      run_start_r <= 1'b0;
+      run_start_r  <= 1'b0;
+      pass_start_r <= 1'b0;
+      pass_end_r   <= 1'b0;
+      rewind_r     <= 1'b0;
 
       unique case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r     <= ST_START;
-            final_r     <= 1'b0;
-            err_code_r  <= ERR_NONE;
-            aborted_r   <= 1'b0;
-            run_start_r <= 1'b1;
+            state_r       <= ST_START;
+            final_r       <= 1'b0;
+            err_code_r    <= ERR_NONE;
+            aborted_r     <= 1'b0;
+            run_start_r   <= 1'b1;
+            pass_start_r  <= 1'b1;
+            rom_run_r     <= (i_mode.src == SRC_ROM_TEST);
+            retest_r      <= i_retest_en && i_mode.retest && (i_mode.src != SRC_ROM_TEST);
+            retest_pass_r <= 1'b0;
           end
         end
 
@@ -179,6 +221,15 @@ module cmb_sequencer
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
             aborted_r    <= 1'b1;
+          end else if (rom_run_r && step && i_rom_sel_empty) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            err_code_r   <= ERR_NO_INSTANCE;
+          end else if (rom_run_r && step) begin
+            state_r     <= ST_ROM;
+            rom_left_r  <= i_rom_len;
+            rom_first_r <= 1'b1;
           end else if (step && i_grp_empty) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
@@ -197,14 +248,40 @@ module cmb_sequencer
             aborted_r    <= 1'b1;
           end else if (group_accept) begin
             grp_last_r <= i_grp_last;
-            // The ROM signature run issues no slots from this sequencer.
-            if (i_mode.src == SRC_ROM_TEST) begin
+            state_r    <= ST_RUN;
+          end
+        end
+
+        ST_ROM: begin
+          if (i_abort) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN);
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+          end else if (step) begin
+            rom_first_r <= 1'b0;
+            rom_left_r  <= rom_left_r - 1'b1;
+            if (rom_left_r <= DEPTH_W'(1)) begin
               state_r      <= ST_DRAIN;
               drain_left_r <= DRAIN_W'(DRAIN);
-              final_r      <= i_grp_last;
-            end else begin
-              state_r <= ST_RUN;
+              final_r      <= 1'b1;
             end
+          end
+        end
+
+        ST_RETEST: begin
+          if (i_abort) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= '0;
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+            retest_r     <= 1'b0;
+          end else if (i_retest_go) begin
+            state_r       <= ST_START;
+            retest_r      <= 1'b0;
+            retest_pass_r <= 1'b1;
+            pass_start_r  <= 1'b1;
+            rewind_r      <= 1'b1;
           end
         end
 
@@ -227,7 +304,11 @@ module cmb_sequencer
         end
 
         ST_DRAIN: begin
-          if (drain_done && final_r) begin
+          if (to_retest) begin
+            state_r    <= ST_RETEST;
+            final_r    <= 1'b0;
+            pass_end_r <= 1'b1;
+          end else if (drain_done && final_r) begin
             state_r <= ST_IDLE;
           end else if (i_abort) begin
             // Abort during a group change ends the run after the drain already under way.
@@ -235,7 +316,7 @@ module cmb_sequencer
             aborted_r <= 1'b1;
           end else if (drain_done) begin
             state_r <= ST_GROUP;
-          end else if (step) begin
+          end else if (step && drain_left_r != '0) begin
             drain_left_r <= drain_left_r - 1'b1;
           end
         end
@@ -311,6 +392,10 @@ module cmb_sequencer
       slot_nxt.clear = 1'b1;
     end else if (state_r == ST_RUN && step && !i_abort && elem_active) begin
       slot_nxt = elem_slot;
+    end else if (state_r == ST_ROM && step && !i_abort) begin
+      slot_nxt.kind    = OP_READ_NCMP;
+      slot_nxt.first   = rom_first_r;
+      slot_nxt.advance = 1'b1;
     end
   end
 
@@ -386,13 +471,18 @@ module cmb_sequencer
   // OUTPUTS
   assign o_slot        = slot_r;
   assign o_busy        = (state_r != ST_IDLE);
-  assign o_run_active  = o_busy;
+  assign o_run_active  = o_busy && !rom_run_r;
   assign o_run_start   = run_start_r;
-  assign o_done_pulse  = drain_done && final_r;
+  assign o_rewind      = rewind_r;
+  assign o_pass_start  = pass_start_r;
+  assign o_pass_end    = pass_end_r;
+  assign o_retest_pass = retest_pass_r;
+  assign o_grp_end     = drain_done;
+  assign o_rom_run     = o_busy && rom_run_r;
+  assign o_done_pulse  = drain_done && final_r && !to_retest;
   assign o_grp_next    = drain_done && !final_r && !i_abort;
   assign o_err_code    = err_code_r;
   assign o_aborted     = aborted_r;
-  assign o_stopped     = 1'b0;
   assign o_pc          = pc_r;
   assign o_stack_depth = 3'(stack_depth);
   assign o_steps       = steps_r;
@@ -424,6 +514,14 @@ module cmb_sequencer
   a_done_ends_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse |=> !o_busy)
   else $error("busy after done");
+
+  a_rom_slots_in_rom_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_ROM |-> rom_run_r)
+  else $error("ROM sweep outside a ROM run");
+
+  a_retest_after_test_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_end |-> !retest_pass_r)
+  else $error("second retest requested");
 
   a_done_or_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done_pulse && o_grp_next))

@@ -401,6 +401,56 @@ package cmb_pkg;
     return (num_inst <= 8) ? 1 : ((num_inst <= 64) ? 2 : 3);
   endfunction
 
+  // REGISTER BLOCK BUS
+  // The register file hands every access to the option blocks in the cycle it
+  // is granted. A block that maps the address answers hit in the same cycle,
+  // with err for a refused write and the read value. The block performs a write
+  // only when it answers hit without err.
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic                  hit;
+    logic                  err;
+    logic [REG_DATA_W-1:0] rdata;
+  } reg_rsp_t;
+
+  localparam reg_rsp_t REG_RSP_NONE = '0;
+
+  // FAIL CAPTURE
+  localparam int unsigned FAIL_FIFO_DEPTH = 16;
+  localparam int unsigned LOG_RECORDS = 16;
+  localparam int unsigned LOG_WORDS = 8;
+
+  typedef struct packed {
+    mem_addr_t             addr;
+    logic [DATA_W_MAX-1:0] bits;
+  } fail_entry_t;
+
+  // FUSE COMMAND RESULTS
+  typedef enum logic [2:0] {
+    FUSE_RES_NONE    = 3'd0,
+    FUSE_RES_OK      = 3'd1,
+    FUSE_RES_NOTHING = 3'd2,
+    FUSE_RES_NO_ROOM = 3'd3,
+    FUSE_RES_VERIFY  = 3'd4,
+    FUSE_RES_CORRUPT = 3'd5
+  } fuse_result_e;
+
+  // CHAIN AND FUSE COMMAND BITS
+  localparam int unsigned CHAIN_CAPTURE = 0;
+  localparam int unsigned CHAIN_SHIFT = 1;
+  localparam int unsigned CHAIN_UPDATE = 2;
+  localparam int unsigned CHAIN_REPLACE = 3;
+  localparam int unsigned FUSE_LOAD = 0;
+  localparam int unsigned FUSE_PROGRAM = 1;
+  localparam int unsigned FUSE_RECOVER = 2;
+  localparam int unsigned FUSE_READ = 3;
+
   // PIPELINE CONSTANTS
   // Slot issued at the root in cycle t: wrapper i_slot at t + FABRIC_LAT, per-slot
   // fail flag out of the wrapper WRAP_FLAG_LAT cycles later, back at the root after

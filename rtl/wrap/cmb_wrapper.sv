@@ -2,7 +2,8 @@
 module cmb_wrapper
   import cmb_pkg::*;
 #(
-    parameter int unsigned INST_IDX = 0
+    parameter int unsigned INST_IDX = 0,
+    localparam int unsigned NUM_BYTES = DATA_W_MAX / 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,7 +13,7 @@ module cmb_wrapper
     input slot_t        i_slot,
     input logic         i_member,
     input logic         i_test_mode,
-    input logic  [17:0] i_byte_mask,
+    input logic  [NUM_BYTES-1:0] i_byte_mask,
 
     // results
     output logic                       o_fail_flag,
@@ -23,6 +24,14 @@ module cmb_wrapper
     output mem_addr_t                  o_cmp_addr,
     output tag_t                       o_cmp_tag,
     output bg_t                        o_cmp_bg,
+
+    // fail FIFO, popped by the collector
+    input  logic        i_fifo_pop,
+    output fail_entry_t o_fifo_entry,
+
+    // applied repair, loaded from the repair segment
+    input logic         i_repair_update,
+    input repair_word_t i_repair_word,
 
     // memory port
     output logic                  o_mem_ce,
@@ -58,7 +67,6 @@ module cmb_wrapper
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned COL_W = $clog2(COLMUX);
   localparam int unsigned AW = BANK_W + ROW_W + COL_W;
-  localparam int unsigned NUM_BYTES = DATA_W_MAX / 8;
 
   // Every wrapper pads its receive stage up to the largest read latency, so
   // all results leave WRAP_FLAG_LAT cycles after the slot arrives.
@@ -99,7 +107,7 @@ module cmb_wrapper
   // MODE AND MASK REGISTERS
   logic test_mode_r;
   logic [NUM_BYTES-1:0] byte_mask_r;
-  logic [DATA_W_MAX-1:0] byte_bits_r;
+  logic [DATA_W_MAX-1:0] byte_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,7 +119,7 @@ module cmb_wrapper
     end
   end
 
-  assign byte_bits_r = byte_bits(byte_mask_r);
+  assign byte_enable = byte_bits(byte_mask_r);
 
   // RECEIVE
   slot_t rcv_slot_r  [RCV_STAGES];
@@ -227,7 +235,7 @@ module cmb_wrapper
     stim_tag_r    <= dec_tag_r;
     if (dec_kind_r == OP_WRITE) begin
       stim_wdata_r <= bg_data;
-      stim_wmask_r <= BYTE_WRITE ? (byte_bits_r & WIDTH_MASK) : WIDTH_MASK;
+      stim_wmask_r <= BYTE_WRITE ? (byte_enable & WIDTH_MASK) : WIDTH_MASK;
     end
   end
 
@@ -254,7 +262,7 @@ module cmb_wrapper
       .i_pol       (stim_pol_r),
       .i_tag       (stim_tag_r),
       .i_rdata     (i_mem_rdata),
-      .i_cmp_mask  (byte_bits_r & WIDTH_MASK),
+      .i_cmp_mask  (byte_enable & WIDTH_MASK),
       .o_fail_flag (o_fail_flag),
       .o_cmp_valid (o_cmp_valid),
       .o_cmp_bits  (o_cmp_bits),
@@ -264,14 +272,28 @@ module cmb_wrapper
       .o_fail_count(o_fail_count)
   );
 
-  // REPAIR AND FLOW CONTROL
-  // Soft repair and the fail FIFO are not part of this wrapper yet, so both
-  // outputs are tied off and i_por_n has no load.
-  logic unused_por;
+  // FAIL FIFO
+  // Not built yet: no entry is kept and no hold is requested.
+  logic unused_fifo;
 
-  assign unused_por = i_por_n;
-  assign o_hold_req = 1'b0;
-  assign o_repair   = '0;
+  assign unused_fifo  = i_fifo_pop;
+  assign o_hold_req   = 1'b0;
+  assign o_fifo_entry = '0;
+
+  // APPLIED REPAIR
+  // Only the power-on reset clears it, so functional traffic keeps its repair
+  // through a core reset.
+  repair_word_t repair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      repair_r <= '0;
+    end else if (i_repair_update) begin
+      repair_r <= i_repair_word;
+    end
+  end
+
+  assign o_repair = repair_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

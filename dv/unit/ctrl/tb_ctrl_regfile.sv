@@ -56,6 +56,7 @@ module tb_ctrl_regfile;
   logic                                         irq;
   status_reg_t                                  status;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   cmb_regfile u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -90,7 +91,7 @@ module tb_ctrl_regfile;
       .i_done_pulse   (done_pulse),
       .i_err_code     (err_code),
       .i_aborted      (aborted),
-      .i_stopped      (stopped),
+      .i_stopped_diag (stopped),
       .i_pc           (pc),
       .i_stack_depth  (stack_depth),
       .i_steps        (steps),
@@ -99,9 +100,21 @@ module tb_ctrl_regfile;
       .i_fail_vec     (fail_vec),
       .i_fail_count   (fail_count),
       .i_repair_valid (1'b0),
+      .i_pass_start   (1'b0),
+      .i_ra_valid     (1'b0),
+      .i_fuse_busy    (1'b0),
+      .i_chain_busy   (1'b0),
+      .i_fuse_irq     (1'b0),
+      .i_rom_mismatch (1'b0),
+      .o_reg_req      (),
+      .i_diag_rsp     ('0),
+      .i_repair_rsp   ('0),
+      .i_fuse_rsp     ('0),
+      .i_rom_rsp      ('0),
       .o_irq          (irq),
       .o_status       (status)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // DUT 2, APB slave in front of a second register file
   logic                  psel = 1'b0;
@@ -182,7 +195,7 @@ module tb_ctrl_regfile;
       .i_done_pulse   (1'b0),
       .i_err_code     (ERR_NONE),
       .i_aborted      (1'b0),
-      .i_stopped      (1'b0),
+      .i_stopped_diag (1'b0),
       .i_pc           ('0),
       .i_stack_depth  ('0),
       .i_steps        ('0),
@@ -191,6 +204,17 @@ module tb_ctrl_regfile;
       .i_fail_vec     ('0),
       .i_fail_count   ('0),
       .i_repair_valid (1'b0),
+      .i_pass_start   (1'b0),
+      .i_ra_valid     (1'b0),
+      .i_fuse_busy    (1'b0),
+      .i_chain_busy   (1'b0),
+      .i_fuse_irq     (1'b0),
+      .i_rom_mismatch (1'b0),
+      .o_reg_req      (),
+      .i_diag_rsp     ('0),
+      .i_repair_rsp   ('0),
+      .i_fuse_rsp     ('0),
+      .i_rom_rsp      ('0),
       .o_irq          (),
       .o_status       ()
   );

@@ -30,6 +30,7 @@ module tb_ctrl_scheduler;
       .i_inst_sel     (inst_sel),
       .i_toggle_budget(budget),
       .i_run_start    (run_start),
+      .i_rewind       (1'b0),
       .i_run_active   (run_active),
       .i_grp_next     (grp_next),
       .o_grp_valid    (grp_valid),

@@ -44,18 +44,19 @@ module cmb_seq_tb;
   logic                     done_pulse;
   err_code_e                err_code;
   logic                     aborted;
-  logic                     stopped;
+  logic                     stopped = 1'b0;  // fail capture is not part of this bench
   logic      [    PC_W-1:0] pc;
   logic      [         2:0] stack_depth;
   logic      [  STEP_W-1:0] steps;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   cmb_sequencer dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_start        (start),
       .i_abort        (abort),
-      .i_resume       (1'b0),
       .i_mode         (mode),
+      .i_retest_en    (1'b0),
       .i_step_budget  (step_budget),
       .i_ucode_we     (ucode_we),
       .i_ucode_addr   (ucode_addr),
@@ -69,17 +70,27 @@ module cmb_seq_tb;
       .o_grp_next     (grp_next),
       .o_run_active   (run_active),
       .o_run_start    (run_start),
+      .o_rewind       (),
+      .i_capture_idle (1'b1),
+      .o_pass_start   (),
+      .o_pass_end     (),
+      .i_retest_go    (1'b0),
+      .o_retest_pass  (),
+      .o_grp_end      (),
+      .i_rom_sel_empty(1'b1),
+      .i_rom_len      ('0),
+      .o_rom_run      (),
       .o_slot         (slot),
       .i_hold         (hold),
       .o_busy         (busy),
       .o_done_pulse   (done_pulse),
       .o_err_code     (err_code),
       .o_aborted      (aborted),
-      .o_stopped      (stopped),
       .o_pc           (pc),
       .o_stack_depth  (stack_depth),
       .o_steps        (steps)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ROM UNDER DIRECT READ
   logic         [   PC_W-1:0] rom_addr;

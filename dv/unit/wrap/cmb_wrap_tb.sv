@@ -67,6 +67,7 @@ module cmb_wrap_tb;
   logic [DATA_W_MAX-1:0] fn_rdata;
   logic dut_test_mode;
   repair_word_t repair;
+  fail_entry_t fifo_entry;
 
   cmb_wrapper #(
       .INST_IDX(INST_IDX)
@@ -86,6 +87,10 @@ module cmb_wrap_tb;
       .o_cmp_addr      (cmp_addr),
       .o_cmp_tag       (cmp_tag),
       .o_cmp_bg        (cmp_bg),
+      .i_fifo_pop      (1'b0),
+      .o_fifo_entry    (fifo_entry),
+      .i_repair_update (1'b0),
+      .i_repair_word   ('0),
       .o_mem_ce        (mem_ce),
       .o_mem_we        (mem_we),
       .o_mem_addr      (mem_addr),
