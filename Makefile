@@ -15,11 +15,11 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 # same file list. A variant name maps to its parameter, no-repair to HAS_REPAIR.
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
-SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap test-model test-top test-top-model test-lean \
+SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra test-model test-top test-top-model test-lean \
 	test-max test-campaign-model test-campaign
 
 .PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
-	mutant-fabric mutant-wrap clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+	mutant-fabric mutant-wrap mutant-ra clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
 	$(SUITES)
 
 all: lint elab test
@@ -78,7 +78,7 @@ test:
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
 
-unit-prim unit-tap unit-seq unit-ctrl unit-wrap: unit-%:
+unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra: unit-%:
 	@mkdir -p $(TEST_DIR)
 	@$(call UNIT_MAKE,$*) > $(TEST_DIR)/$@.out 2>&1; status=$$?; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
@@ -182,6 +182,8 @@ mutant-fabric:
 	@$(call UNIT_MAKE,ctrl) ONLY="tb_ctrl_fabric_default tb_ctrl_fabric_max"
 mutant-wrap:
 	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX="10"
+mutant-ra:
+	@$(call UNIT_MAKE,ra)
 
 clean:
 	rm -rf $(BUILD_DIR)

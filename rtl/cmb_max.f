@@ -24,6 +24,9 @@ rtl/wrap/cmb_wrap_bg.sv
 rtl/wrap/cmb_wrap_cmp.sv
 rtl/wrap/cmb_wrapper.sv
 rtl/diag/cmb_collector.sv
+rtl/repair/cmb_ra_reduce.sv
+rtl/repair/cmb_ra_store.sv
+rtl/repair/cmb_ra_search.sv
 rtl/repair/cmb_ra.sv
 rtl/repair/cmb_repair_ctrl.sv
 rtl/repair/cmb_fuse_ctrl.sv

@@ -50,7 +50,8 @@ OPERATORS = [
 # Control files: sequencing, handshakes, arbitration and scheduling.
 CONTROL_PATTERNS = [
     "cmb_sequencer", "cmb_seq_", "cmb_tap_ctrl", "cmb_bridge", "cmb_regfile",
-    "cmb_scheduler", "cmb_apb_slave", "cmb_tap_access",
+    "cmb_scheduler", "cmb_apb_slave", "cmb_tap_access", "cmb_collector", "cmb_repair_ctrl",
+    "cmb_fuse_ctrl", "cmb_rom_ctrl",
 ]
 
 UNIT_TESTS = {
@@ -65,6 +66,15 @@ UNIT_TESTS = {
     "cmb_fabric": "mutant-fabric",
     "cmb_wrap": "mutant-wrap",
     "cmb_wrapper": "mutant-wrap",
+    "cmb_wrap_fifo": "mutant-diag",
+    "cmb_collector": "mutant-diag",
+    "cmb_log": "mutant-diag",
+    "cmb_ra": "mutant-ra",
+    "cmb_repair_ctrl": "mutant-repair",
+    "cmb_chain": "mutant-repair",
+    "cmb_fuse": "mutant-fuse",
+    "cmb_rom": "mutant-rom",
+    "cmb_misr": "mutant-rom",
 }
 
 
@@ -147,14 +157,17 @@ def command_draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     files = sorted(
         os.path.join(folder, name)
-        for folder in ("rtl/core", "rtl/wrap")
+        for folder in ("rtl/core", "rtl/wrap", "rtl/diag", "rtl/repair", "rtl/rom")
+        if os.path.isdir(folder)
         for name in os.listdir(folder) if name.endswith(".sv"))
     if args.files:
         files = [path for path in files if any(part in path for part in args.files)]
     pool = [item for item in candidates(files) if tuple(item.rsplit(":", 1)) not in taken]
     control = [item for item in pool if any(p in item for p in CONTROL_PATTERNS)]
     datapath = [item for item in pool if item not in control]
-    half = args.count // 2
+    # Half from control files; a unit with only one kind of file fills from the other.
+    half = min(args.count // 2, len(control))
+    half = max(half, args.count - len(datapath))
     drawn = shuf(control, half, args.seed_file) + shuf(datapath, args.count - half, args.seed_file)
     next_id = len(rows) + 1
     for item in drawn:

@@ -1,0 +1,66 @@
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/dv-ra
+VERILATOR ?= verilator
+CXX       ?= g++
+JOBS      ?= 2
+MAPS      ?= 2000
+SEED      ?= 1
+
+# Package and primitives from the file list, the analysis and its submodules by name
+RTL := $(addprefix $(ROOT)/,$(filter rtl/pkg/% rtl/prim/%,$(shell cat $(ROOT)/rtl/cmb_default.f))) \
+       $(wildcard $(ROOT)/rtl/repair/cmb_ra*.sv)
+MODEL_SRC := $(ROOT)/dv/model/cmb_mem_model.cpp $(ROOT)/dv/model/cmb_ra_model.cpp
+MODEL_HDR := $(ROOT)/dv/model/cmb_mem_model.h $(ROOT)/dv/model/cmb_ra_model.h
+TB_DIR    := $(abspath .)
+
+# Warnings do not stop the build, because the lanes cover spare configurations
+# that no shipped build has. They are counted as one failing case instead.
+# The model is compiled at -O1, which halves the build and costs little run time.
+VFLAGS = --cc --exe --build -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
+         -j $(JOBS) --top-module cmb_ra_tb --prefix Vcmb_ra_tb \
+         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+CFLAGS = -std=c++17 -I$(ROOT)/dv/model
+
+.PHONY: test build clean
+.SECONDARY:
+
+# Everything but the passing cases reaches the suite output, so the rate table
+# and the misses are seen there.
+test: $(BUILD_DIR)/model.log $(BUILD_DIR)/warnings.log $(BUILD_DIR)/ra.log
+	@cat $^ | awk '/^PASS/ {next} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; next} {print} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+
+build: $(BUILD_DIR)/model/cmb_ra_model_test $(BUILD_DIR)/obj/Vcmb_ra_tb
+
+$(BUILD_DIR)/model/cmb_ra_model_test: cmb_ra_model_test.cpp $(MODEL_SRC) $(MODEL_HDR)
+	@mkdir -p $(@D)
+	$(CXX) -O2 $(CFLAGS) -Wall -Wextra $(MODEL_SRC) cmb_ra_model_test.cpp -o $@ > $(@D)/build.log 2>&1 \
+	  || (cat $(@D)/build.log; echo "BUILD FAILED"; exit 1)
+
+$(BUILD_DIR)/obj/Vcmb_ra_tb: cmb_ra_tb.sv cmb_ra_test.cpp $(RTL) $(MODEL_SRC) $(MODEL_HDR)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -CFLAGS "$(CFLAGS)" $(RTL) cmb_ra_tb.sv \
+	  $(TB_DIR)/cmb_ra_test.cpp $(MODEL_SRC) > $(@D)/verilate.log 2>&1 \
+	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
+
+# A run whose binary stops early has no summary line and counts as one failure.
+$(BUILD_DIR)/model.log: $(BUILD_DIR)/model/cmb_ra_model_test
+	@$< > $@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "model: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+
+$(BUILD_DIR)/warnings.log: $(BUILD_DIR)/obj/Vcmb_ra_tb
+	@n=$$(grep -c '^%Warning' $(BUILD_DIR)/obj/verilate.log); \
+	  if [ "$$n" -eq 0 ]; then echo "PASS ra_verilator_warnings"; echo "1 passed, 0 failed"; \
+	  else grep -A3 '^%Warning' $(BUILD_DIR)/obj/verilate.log; \
+	    echo "FAIL ra_verilator_warnings  $$n warnings over all spare configurations"; \
+	    echo "0 passed, 1 failed"; fi > $@
+	@echo "warnings: $$(tail -n 1 $@)"
+
+$(BUILD_DIR)/ra.log: $(BUILD_DIR)/obj/Vcmb_ra_tb
+	@$< --maps=$(MAPS) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "ra: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+
+clean:
+	rm -rf $(BUILD_DIR)
