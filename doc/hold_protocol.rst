@@ -25,8 +25,8 @@ The sequencer issues an idle slot in every cycle in which any of the following i
      - asserted while
      - path to the sequencer
    * - wrapper fail FIFO
-     - free entries <= W
-     - ``o_hold_req`` (combinational from the registered count), OR tree with RETURN_LAT registers, ``i_hold``
+     - free entries <= W, where an entry popped in the same cycle counts as free
+     - ``o_hold_req`` (combinational from the registered count and ``i_fifo_pop``), OR tree with RETURN_LAT registers, ``i_hold``
    * - vector FIFO
      - free entries <= W
      - collector output, no register
@@ -48,10 +48,21 @@ Every fail FIFO and the vector FIFO has at least W + 1 entries. We use 16 in eve
 build, so issue continues while two or three records wait. With exactly W entries the
 hold condition holds for an empty FIFO, and the run never issues a slot (test T1 below).
 
+A wrapper pop is registered at the collector and always takes an entry, so the wrapper may
+count that entry as free in the cycle of the pop. If the hold is low in cycle c, at least
+W + 1 entries are free after the pop of cycle c, and the at most W + 1 pushes of cycles c
+to c + W still fit. Without this rule a wrapper that fails on every read holds three
+entries in steady state and would raise its hold in the max build, where the hold starts
+at 16 - 13 = 3 entries.
+
 Collector and log
 ~~~~~~~~~~~~~~~~~
 
-The collector looks at the head of the vector FIFO once per cycle and makes one decision.
+The collector looks at the oldest pending vector once per cycle and makes one decision.
+That is the head of the vector FIFO or, with the FIFO empty, the vector arriving from the
+return tree. An arriving vector is pushed only if the decision leaves bits of it. A wrapper
+entry is then popped three cycles after its push (return tree, decision, pop register), so a
+run in which each wrapper fails at most once per cycle never holds once the log is full.
 
 - Log not full and no stop: it takes the lowest set bit, requests the head entry of that
   wrapper's fail FIFO, clears the bit, and pops the vector once no bit is left. The record
@@ -73,18 +84,23 @@ In stop mode the collector stops when the requested count reaches N (MODE.stop_n
 N = 16 stops at a full log). It asserts the stop hold and makes no further decision. Slots
 already issued complete and their fails wait in the FIFOs, which the hold sources above keep
 from overflowing. Stop takes precedence over count mode, so a stop-mode run never counts
-overflow.
+overflow. The collector takes MODE.stop_en and MODE.stop_n at the pass start, so a MODE
+write between runs never raises a stop hold while idle.
 
 STATUS.stopped rises in the first cycle in which the stop hold is asserted, no slot is in the
 root register, the fabric, a wrapper pipeline or the return tree, and no record is on its way
-from a wrapper FIFO to the log. In RTL terms this is the stop hold together with at least
-DRAIN cycles since the last issued slot and an empty record read path.
+from a wrapper FIFO to the log. In RTL terms the collector counts DRAIN cycles of the stop
+hold, because the last slot left the root register no later than the first of them, and
+sets stopped in the cycle after the count is reached with an empty record read path.
 
 RESUME is accepted only while STATUS.stopped is set. It clears the log count and the stopped
 bit, and the collector continues with the next pending bit, which may be the rest of a
 partly logged vector. A RESUME before stopped rises is refused with an error and changes
-nothing (T5). Log reads have no side effect. A stop also applies when the Nth record is the
-last fail of the run, and the run then needs one more RESUME to finish.
+nothing (T5). Stopped falls in the cycle in which an accepted RESUME or ABORT reaches the
+collector, so a RESUME served right behind either of them is refused. An ABORT written
+together with RESUME wins, and the log is kept. Log reads have no side effect. A stop also
+applies when the Nth record is the last fail of the run, and the run then needs one more
+RESUME to finish.
 
 Nothing is replayed. Every wrapper receives each slot of the run exactly once and in order,
 only with idle slots in between, so the memory sees the same operations as in a straight run.
@@ -127,6 +143,8 @@ Decisions fixed by the model
 - Stopped rises only with the slot window and the record read path empty.
 - RESUME before stopped is refused. RESUME clears the log count only.
 - Stop takes precedence over count mode. A stop at the last fail of a run still stops.
+- A wrapper counts the entry popped in the same cycle as free.
+- The collector decides on the arriving vector when the vector FIFO is empty.
 - Done waits for the fail capture to empty, in addition to the pipeline drain.
 - Abort discards pending vectors through the normal pop path, keeps the log, and lets
   requested records complete.
@@ -173,7 +191,7 @@ RESUME that would clear a record not yet written.
      - 16
    * - wrapper pop and record data stages
      - 1, 1
-     - design choice
+     - 1, 1
    * - log records, stop N
      - 2, N in {1, 2}
      - 16, N in 1 to 16
@@ -216,12 +234,14 @@ it. The verifier uses one thread per core.
      - time
      - result
    * - ``cmb_hold`` as shipped
-     - 2,217,053
-     - 5,950,331
-     - 28 s on 8 cores, 44 s with 2 threads
+     - 1,412,439
+     - 3,771,905
+     - 51 s with 2 threads
      - no error, liveness proved
 
-The same model with W + 1 entries per FIFO also passes (1,135,035 states).
+The same model with W + 1 entries per FIFO also passes (1,044,047 states). Before the
+same-cycle pop and the arriving-vector decision were added, the model reached 2,217,053
+states and also passed.
 
 Counterexamples and tests
 -------------------------

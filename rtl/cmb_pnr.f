@@ -22,7 +22,9 @@ rtl/core/cmb_tap_regs.sv
 rtl/wrap/cmb_wrap_addr.sv
 rtl/wrap/cmb_wrap_bg.sv
 rtl/wrap/cmb_wrap_cmp.sv
+rtl/wrap/cmb_wrap_fifo.sv
 rtl/wrap/cmb_wrapper.sv
+rtl/diag/cmb_fail_log.sv
 rtl/diag/cmb_collector.sv
 rtl/repair/cmb_ra_reduce.sv
 rtl/repair/cmb_ra_store.sv

@@ -3,6 +3,7 @@ module cmb_wrapper
   import cmb_pkg::*;
 #(
     parameter int unsigned INST_IDX = 0,
+    parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
     localparam int unsigned NUM_BYTES = DATA_W_MAX / 8
 ) (
     input logic i_clk,
@@ -10,9 +11,9 @@ module cmb_wrapper
     input logic i_por_n,
 
     // slot broadcast
-    input slot_t        i_slot,
-    input logic         i_member,
-    input logic         i_test_mode,
+    input slot_t                 i_slot,
+    input logic                  i_member,
+    input logic                  i_test_mode,
     input logic  [NUM_BYTES-1:0] i_byte_mask,
 
     // results
@@ -273,12 +274,27 @@ module cmb_wrapper
   );
 
   // FAIL FIFO
-  // Not built yet: no entry is kept and no hold is requested.
-  logic unused_fifo;
+  if (HAS_DIAG) begin : g_fifo
+    cmb_wrap_fifo #(
+        .INST_IDX(INST_IDX)
+    ) u_fifo (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_push    (o_fail_flag),
+        .i_addr    (o_cmp_addr),
+        .i_bits    (o_cmp_bits),
+        .i_pop     (i_fifo_pop),
+        .o_entry   (o_fifo_entry),
+        .o_hold_req(o_hold_req)
+    );
+  end else begin : g_no_fifo
+    // Nothing pops without the collector, so no entry is kept and no hold raised.
+    logic unused_fifo;
 
-  assign unused_fifo  = i_fifo_pop;
-  assign o_hold_req   = 1'b0;
-  assign o_fifo_entry = '0;
+    assign unused_fifo  = i_fifo_pop;
+    assign o_hold_req   = 1'b0;
+    assign o_fifo_entry = '0;
+  end
 
   // APPLIED REPAIR
   // Only the power-on reset clears it, so functional traffic keeps its repair

@@ -37,6 +37,15 @@ module cmb_wrap_tb;
   localparam int MEM_LAT = WRAP_FLAG_LAT - WRAP_CMP_LAT - RL;
   localparam int RING = 32;
 
+  // Fail FIFO flow control. A hold seen in cycle c stops the slots at the
+  // wrapper input from cycle c + ISSUE_LAT (return tree, root register,
+  // fabric), and every slot already past that point can still push.
+  localparam bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG;
+  localparam int ISSUE_LAT = RETURN_LAT + 1 + fabric_levels(cmb_cfg_pkg::NUM_INST);
+  localparam int HOLD_WINDOW = ISSUE_LAT + WRAP_FLAG_LAT;
+  localparam int HOLD_LEVEL = FAIL_FIFO_DEPTH - HOLD_WINDOW;
+  localparam int CASE_CYCLES = 4_000_000;  // watchdog per case
+
   // DUT SIGNALS
   logic clk;
   logic rst_n;
@@ -67,6 +76,7 @@ module cmb_wrap_tb;
   logic [DATA_W_MAX-1:0] fn_rdata;
   logic dut_test_mode;
   repair_word_t repair;
+  logic fifo_pop;
   fail_entry_t fifo_entry;
 
   cmb_wrapper #(
@@ -87,7 +97,7 @@ module cmb_wrap_tb;
       .o_cmp_addr      (cmp_addr),
       .o_cmp_tag       (cmp_tag),
       .o_cmp_bg        (cmp_bg),
-      .i_fifo_pop      (1'b0),
+      .i_fifo_pop      (fifo_pop),
       .o_fifo_entry    (fifo_entry),
       .i_repair_update (1'b0),
       .i_repair_word   ('0),
@@ -266,6 +276,15 @@ module cmb_wrap_tb;
   int last_flag_addr;
   logic [143:0] last_flag_bits;
 
+  // Fail FIFO reference: entries in push order, hold seen per cycle
+  fail_entry_t fifo_exp[$];
+  int fifo_push_cyc[$];
+  bit hold_ring[RING];
+  int holds_seen;
+  int fifo_pushes;
+  int fifo_pops;
+  int fifo_peak;
+
   int errors;
   int case_errors;
   int passed;
@@ -335,7 +354,7 @@ module cmb_wrap_tb;
       end
       if (dut_test_mode !== exp_tm) report("test mode");
       if (mem_ecc_bypass !== (ECC && exp_tm)) report("ecc bypass");
-      if (hold_req !== 1'b0 || repair !== '0) report("hold or repair driven");
+      if (repair !== '0) report("repair driven");
       if (exp_tm && mem_ce) test_accesses++;
 
       // reference memory
@@ -398,15 +417,47 @@ module cmb_wrap_tb;
         end
       end
       fn_ring[slot_idx].valid = 1'b0;
+
+      // fail FIFO, one entry per failing compare read, hold while free <= W
+      // with an entry popped in this cycle counted as free
+      if (hold_req !== (HAS_DIAG && fifo_exp.size() - int'(fifo_pop) >= HOLD_LEVEL)) begin
+        report($sformatf(
+               "hold request %0b with %0d entries, pop %0b", hold_req, fifo_exp.size(), fifo_pop));
+      end
+      if (fifo_exp.size() != 0 && fifo_entry !== fifo_exp[0]) begin
+        report($sformatf("fifo head %h expected %h", fifo_entry, fifo_exp[0]));
+      end
+      if (fifo_pop) begin
+        if (fifo_exp.size() == 0) begin
+          report("pop of an empty fail FIFO");
+        end else begin
+          void'(fifo_exp.pop_front());
+          void'(fifo_push_cyc.pop_front());
+          fifo_pops++;
+        end
+      end
+      if (HAS_DIAG && ce.valid && ce.bits != '0) begin
+        fifo_exp.push_back(fail_entry_t'{addr: ce.fields, bits: ce.bits});
+        fifo_push_cyc.push_back(cyc);
+        fifo_pushes++;
+        if (fifo_exp.size() > fifo_peak) fifo_peak = fifo_exp.size();
+        if (fifo_exp.size() > FAIL_FIFO_DEPTH) report("fail FIFO overflow");
+      end
+      if (!HAS_DIAG && fifo_entry !== '0) report("fifo entry without diagnostics");
       if (u_mem.range_errors != 0) begin
         report("memory saw an address out of range");
         u_mem.range_errors = 0;
       end
     end
 
+    hold_ring[slot_idx] = (hold_req === 1'b1);
+    if (hold_req === 1'b1) holds_seen++;
+
     // reset flushes everything after this cycle
     if (!rst_n) begin
       clear_rings();
+      fifo_exp.delete();
+      fifo_push_cyc.delete();
       exp_count = 0;
       check_en  = 1'b1;
     end
@@ -454,6 +505,9 @@ module cmb_wrap_tb;
   cmd_t cmd_q[$];
   int pending;
   int hold_pct;
+  int pop_pct;  // collector pops the head this often, in percent
+  int pop_age;  // or, when not 0, pops each entry this many cycles after its push
+  bit obey_hold;
   bit tm_prev;
   bit want_rst_n;
   bit want_test_mode;
@@ -507,6 +561,12 @@ module cmb_wrap_tb;
     test_mode = want_test_mode;
     slot = s;
     member = mem_member;
+    if (pop_age != 0) begin
+      fifo_pop = want_rst_n && (fifo_exp.size() != 0) && (t - fifo_push_cyc[0] >= pop_age);
+    end else begin
+      fifo_pop = want_rst_n && (fifo_exp.size() != 0) && (pop_pct >= 100 || (pop_pct > 0 &&
+          $urandom_range(99) < pop_pct));
+    end
     drive_fn();
     if (mem_member && live && s.kind != OP_IDLE) begin
       pe.valid = 1'b1;
@@ -580,6 +640,8 @@ module cmb_wrap_tb;
     mem_member = cur.mem_member;
     if (cur.kind == CMD_ELEMENT) begin
       mem_member = cur.e.mem_member;
+      // The slot goes out in the next cycle, so the hold of cycle cyc + 1 - ISSUE_LAT counts.
+      if (obey_hold && cyc + 1 >= ISSUE_LAT && hold_ring[(cyc+1-ISSUE_LAT)%RING]) return;
       if ($urandom_range(99) < hold_pct) return;
       ref_addr(cur.e.mode, cur.e.order, cur.e.dir, cur.e.pow_bit, cur_k, live, bank, row, col);
       reps = (cur.e.ops[cur_j].kind == OP_WRITE) ? cur.e.hammer + 1 : 1;
@@ -815,12 +877,19 @@ module cmb_wrap_tb;
   // CASE BOOKKEEPING
   string case_name;
 
+  int case_start;
+
   task automatic begin_case(input string name);
     sync();
     case_name = name;
     case_errors = errors;
+    case_start = cyc;
     flags_seen = 0;
     test_accesses = 0;
+    fifo_pushes = 0;
+    fifo_pops = 0;
+    fifo_peak = fifo_exp.size();
+    holds_seen = 0;
   endtask
 
   // The directed check is evaluated by the caller after a drain
@@ -849,6 +918,16 @@ module cmb_wrap_tb;
     idle_cycles(2);
   endtask
 
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (case_name != "" && cyc - case_start > CASE_CYCLES) begin
+      $display("WATCHDOG %s after %0d cycles", case_name, CASE_CYCLES);
+      $display("FAIL %s (watchdog)", case_name);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   // TESTS
   int pow_list[$];
 
@@ -871,6 +950,16 @@ module cmb_wrap_tb;
     passed = 0;
     failed = 0;
     hold_pct = 0;
+    pop_pct = 100;
+    pop_age = 0;
+    holds_seen = 0;
+    obey_hold = 1'b1;
+    fifo_pop = 1'b0;
+    fifo_pushes = 0;
+    fifo_pops = 0;
+    fifo_peak = 0;
+    case_start = 0;
+    case_name = "";
     pending = 0;
     tm_prev = 1'b0;
     tb_byte_mask = '1;
@@ -1086,6 +1175,7 @@ module cmb_wrap_tb;
       int count_full;
       int count_cleared;
       begin_case("fail counter saturates and clears");
+      pop_pct = 70;
       e = element(AM_LINEAR, 1'b0, 1'b0, 0, DEPTH);
       push_element(with_ops(e, op(OP_WRITE, 1'b0)));
       drain();
@@ -1104,7 +1194,83 @@ module cmb_wrap_tb;
       drain();
       count_cleared = int'(fail_count);
       u_mem.set_garbage(1'b0);
-      end_case(count_full == 65535 && count_cleared == 0 && flags_seen >= 65536);
+      pop_pct = 100;
+      end_case(
+          count_full == 65535 && count_cleared == 0 && flags_seen >= 65536 &&
+               (!HAS_DIAG || (fifo_pushes == flags_seen && fifo_pops == fifo_pushes)));
+    end
+
+    // fail FIFO: inverted read data makes every compare read fail
+    if (HAS_DIAG) begin
+      elem_t e;
+      int length;
+      int burst;
+      bit full_seen;
+      length = (DEPTH < 1024) ? DEPTH : 1024;
+      burst = (DEPTH < 64) ? DEPTH : 64;
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+      push_element(with_ops(e, op(OP_WRITE, 1'b0)));
+      drain();
+      u_mem.set_garbage(1'b1);
+
+      begin_case("fail fifo fills to its depth under hold, no pops");
+      hold_pct = 0;
+      pop_pct  = 0;
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, burst), op(OP_READ, 1'b0)));
+      repeat (4 * HOLD_WINDOW + 20) @(posedge clk);
+      full_seen = (fifo_exp.size() == FAIL_FIFO_DEPTH) && (hold_req === 1'b1);
+      pop_pct   = 100;
+      drain();
+      end_case(
+          full_seen && fifo_peak == FAIL_FIFO_DEPTH && fifo_pushes == burst &&
+               fifo_pops == burst && fifo_exp.size() == 0);
+
+      // The collector pops an entry three cycles after its push at the earliest
+      begin_case("fail fifo never holds when popped three cycles after each push");
+      pop_age = 3;
+      hold_pct = 0;
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+      push_element(with_ops(e, op(OP_READ, 1'b0)));
+      drain();
+      pop_age = 0;
+      end_case(holds_seen == 0 && fifo_pushes == length && fifo_pops == length);
+
+      begin_case("fail fifo pop order with random pops and holds");
+      hold_pct = 5;
+      pop_pct = 35;
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+      e.bg = random_bg();
+      push_element(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+      push_element(with_ops(e, op(OP_READ, 1'b1), op(OP_IDLE, 1'b0), 1));
+      drain();
+      pop_pct = 100;
+      drain();
+      end_case(
+          fifo_pushes == flags_seen && fifo_pops == fifo_pushes && fifo_exp.size() == 0 &&
+               fifo_peak <= FAIL_FIFO_DEPTH && fifo_pushes >= length);
+
+      // Without issue hold the FIFO takes exactly its depth, and a reset empties it
+      begin_case("fail fifo holds its depth, then reset clears it");
+      hold_pct = 0;
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FAIL_FIFO_DEPTH), op(OP_WRITE, 1'b1)
+                   ));
+      drain();
+      pop_pct   = 0;
+      obey_hold = 1'b0;
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FAIL_FIFO_DEPTH), op(OP_READ, 1'b1)));
+      drain();
+      full_seen = (fifo_exp.size() == FAIL_FIFO_DEPTH) && (hold_req === 1'b1);
+      push_reset(3, 1'b1);
+      sync();
+      full_seen = full_seen && (fifo_exp.size() == 0) && (hold_req === 1'b0);
+      obey_hold = 1'b1;
+      pop_pct   = 100;
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, 8), op(OP_READ, 1'b1)));
+      drain();
+      end_case(
+          full_seen && fifo_pushes == FAIL_FIFO_DEPTH + 8 && fifo_pops == 8 &&
+               fifo_exp.size() == 0);
+      u_mem.set_garbage(1'b0);
     end
 
     // reset in mid-element, then a slot or a functional access in the first cycle after it
@@ -1133,6 +1299,7 @@ module cmb_wrap_tb;
 
     // random elements over the memory as the earlier cases left it
     hold_pct = 5;
+    pop_pct  = 50;
     for (int r = 0; r < ((WORDS <= 4096) ? 12 : 3); r++) begin
       elem_t e;
       e = element(addr_mode_e'($urandom_range(2)), coin(), coin(), $urandom_range(15), 0);
