@@ -381,7 +381,7 @@ module cmb_top
       .i_clk      (i_clk),
       .i_rst_n    (core_rst_n),
       .i_slot     (root_slot),
-      .i_grp_mask (grp_mask),
+      .i_grp_mask (grp_mask & {NUM_INST{run_active}}),
       .o_slot     (wrap_slot),
       .o_member   (member),
       .i_fail_flag(fail_flag),
@@ -403,7 +403,8 @@ module cmb_top
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wrap
     cmb_wrapper #(
-        .INST_IDX(i)
+        .INST_IDX(i),
+        .HAS_DIAG(HAS_DIAG)
     ) u_wrapper (
         .i_clk           (i_clk),
         .i_rst_n         (core_rst_n),
@@ -521,6 +522,7 @@ module cmb_top
         .o_reg_rsp       (repair_rsp),
         .i_run_busy      (status.busy),
         .i_fuse_busy     (fuse_busy),
+        .i_abort         (seq_abort),
         .i_pass_start    (pass_start),
         .i_retest_pass   (retest_pass),
         .i_inst_sel      (inst_sel),

@@ -197,7 +197,8 @@ module cmb_regfile
   logic ctrl_refused;
   assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped_diag)
                       | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST))
-                      | (acc_wdata[CTRL_START] & (i_fuse_busy | i_chain_busy));
+                      | (acc_wdata[CTRL_START] & (i_fuse_busy | i_chain_busy))
+                      | ($countones(acc_wdata[CTRL_RESUME:CTRL_START]) > 1);
 
   // Option blocks map disjoint ranges, so at most one of them hits.
   reg_rsp_t blk_rsp;
