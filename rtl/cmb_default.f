@@ -32,5 +32,6 @@ rtl/repair/cmb_ra_search.sv
 rtl/repair/cmb_ra.sv
 rtl/repair/cmb_repair_ctrl.sv
 rtl/repair/cmb_fuse_ctrl.sv
+rtl/rom/cmb_rom_wrap.sv
 rtl/rom/cmb_rom_ctrl.sv
 rtl/cmb_top.sv

@@ -12,14 +12,14 @@ module cmb_rom_ctrl
     output reg_rsp_t o_reg_rsp,
 
     // run state
-    input  logic                  i_run_busy,
-    input  logic                  i_rom_run,     // a ROM run is in progress
-    input  logic                  i_run_start,   // START of any run accepted
-    input  logic                  i_done_pulse,  // the run ends
-    input  slot_t                 i_slot,        // root slot, before the fabric
-    output logic                  o_sel_empty,   // ROM_SEL is 0
-    output logic  [  DEPTH_W-1:0] o_sweep_len,   // largest depth among the selected ROMs
-    output logic                  o_mismatch,    // a swept ROM differs, valid with i_done_pulse
+    input  logic                i_run_busy,
+    input  logic                i_rom_run,     // a ROM run is in progress
+    input  logic                i_run_start,   // START of any run accepted
+    input  logic                i_done_pulse,  // the run ends
+    input  slot_t               i_slot,        // root slot, before the fabric
+    output logic                o_sel_empty,   // ROM_SEL is 0
+    output logic  [DEPTH_W-1:0] o_sweep_len,   // largest depth among the selected ROMs
+    output logic                o_mismatch,    // a swept ROM differs, valid with i_done_pulse
 
     // ROM ports
     output logic [NUM_ROM-1:0]                 o_rom_ce,
@@ -31,17 +31,233 @@ module cmb_rom_ctrl
     output logic [NUM_ROM-1:0][DATA_W_MAX-1:0] o_fn_rom_rdata
 );
 
-  // Placeholder until the ROM test is built: ports functional, nothing mapped.
-  assign o_reg_rsp       = REG_RSP_NONE;
-  assign o_sel_empty     = 1'b1;
-  assign o_sweep_len     = '0;
-  assign o_mismatch      = 1'b0;
-  assign o_rom_ce        = i_fn_rom_ce;
-  assign o_rom_addr      = i_fn_rom_addr;
-  assign o_rom_test_mode = '0;
-  assign o_fn_rom_rdata  = i_rom_rdata;
+  localparam int unsigned FABRIC_LAT = fabric_levels(cmb_cfg_pkg::NUM_INST);
+  localparam int unsigned SIG_W = 32;
+  localparam int unsigned SEL_COMBOS = 1 << NUM_ROM;
+  localparam logic [SIG_W-1:0] MISR_POLY_RESET = 32'h04C1_1DB7;
 
-  logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_reg_req, i_run_busy, i_rom_run, i_run_start, i_done_pulse, i_slot};
+  // Register offsets inside the ROM block
+  localparam logic [3:0] OFS_STATUS = 4'h0;
+  localparam logic [3:0] OFS_POLY = 4'h1;
+  localparam logic [3:0] OFS_SEL = 4'h2;
+  localparam int unsigned STATUS_DIFFER_LSB = 8;
+
+  // Sweep length of every ROM_SEL value, the largest selected depth
+  typedef logic [DEPTH_W-1:0] sweep_table_t[SEL_COMBOS];
+
+  function automatic sweep_table_t sweep_table();
+    sweep_table_t table_out;
+    for (int unsigned s = 0; s < SEL_COMBOS; s++) begin
+      table_out[s] = '0;
+      for (int unsigned r = 0; r < NUM_ROM; r++) begin
+        if (s[r] && (cmb_cfg_pkg::ROM[r].depth > table_out[s])) begin
+          table_out[s] = cmb_cfg_pkg::ROM[r].depth;
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam sweep_table_t SWEEP_LEN = sweep_table();
+
+  // RUN EVENTS
+  logic run_init;
+  logic run_end;
+
+  assign run_init = i_run_start && i_rom_run;
+  assign run_end  = i_done_pulse && i_rom_run;
+
+  // SLOT DELAY
+  // The ROM wrappers see each slot FABRIC_LAT cycles after the root, as the
+  // SRAM wrappers do.
+  slot_t slot_r[FABRIC_LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned i = 0; i < FABRIC_LAT; i++) slot_r[i] <= SLOT_IDLE;
+    end else begin
+      slot_r[0] <= i_slot;
+      for (int unsigned i = 1; i < FABRIC_LAT; i++) slot_r[i] <= slot_r[i-1];
+    end
+  end
+
+  // REGISTERS
+  logic [  SIG_W-1:0]            poly_r;
+  logic [NUM_ROM-1:0]            sel_r;
+  logic [NUM_ROM-1:0][SIG_W-1:0] exp_r;
+  logic [NUM_ROM-1:0][SIG_W-1:0] sig_r;
+  logic [NUM_ROM-1:0]            status_swept_r;
+  logic [NUM_ROM-1:0]            status_differ_r;
+
+  // ROM WRAPPERS
+  logic [NUM_ROM-1:0][SIG_W-1:0] misr;
+  logic [NUM_ROM-1:0]            swept;
+
+  for (genvar r = 0; r < NUM_ROM; r++) begin : g_rom
+    cmb_rom_wrap #(
+        .ROM_IDX(r)
+    ) u_rom_wrap (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_slot         (slot_r[FABRIC_LAT-1]),
+        .i_test_mode    (i_rom_run && sel_r[r]),
+        .i_run_init     (run_init),
+        .i_poly         (poly_r),
+        .o_sig          (misr[r]),
+        .o_swept        (swept[r]),
+        .o_rom_ce       (o_rom_ce[r]),
+        .o_rom_addr     (o_rom_addr[r]),
+        .i_rom_rdata    (i_rom_rdata[r]),
+        .o_rom_test_mode(o_rom_test_mode[r]),
+        .i_fn_rom_ce    (i_fn_rom_ce[r]),
+        .i_fn_rom_addr  (i_fn_rom_addr[r]),
+        .o_fn_rom_rdata (o_fn_rom_rdata[r])
+    );
+  end
+
+  // SIGNATURE CHECK
+  // The compare can be registered, because the last word is folded at least
+  // four cycles before the done pulse.
+  logic [NUM_ROM-1:0] differ_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      differ_r <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_ROM; r++) differ_r[r] <= swept[r] && (misr[r] != exp_r[r]);
+    end
+  end
+
+  assign o_mismatch  = i_rom_run && (differ_r != '0);
+  assign o_sel_empty = (sel_r == '0);
+  assign o_sweep_len = SWEEP_LEN[sel_r];
+
+  // REGISTER DECODE
+  logic                  blk_hit;
+  logic [           3:0] offset;
+  logic                  sig_hit;
+  logic                  exp_hit;
+  logic [ ROM_IDX_W-1:0] entry;
+  logic                  entry_built;
+  logic                  writable;
+  logic                  run_changing;
+  logic [REG_DATA_W-1:0] read_value;
+  logic                  mapped;
+  logic                  write_en;
+
+  assign blk_hit     = (i_reg_req.addr[REG_ADDR_W-1:4] == REG_ROM_BASE[REG_ADDR_W-1:4]);
+  assign offset      = i_reg_req.addr[3:0];
+  assign sig_hit     = (offset[3:2] == 2'b10);
+  assign exp_hit     = (offset[3:2] == 2'b11);
+  assign entry       = offset[ROM_IDX_W-1:0];
+  assign entry_built = (32'(entry) < NUM_ROM);
+
+  always_comb begin
+    mapped       = 1'b1;
+    writable     = 1'b0;
+    run_changing = 1'b0;
+    read_value   = '0;
+    if (offset == OFS_STATUS) begin
+      // Hidden while busy, because a ROM run shows here only a cycle after START
+      if (!i_run_busy) begin
+        read_value[NUM_ROM-1:0] = status_swept_r;
+        read_value[STATUS_DIFFER_LSB+:NUM_ROM] = status_differ_r;
+      end
+    end else if (offset == OFS_POLY) begin
+      read_value   = poly_r;
+      writable     = 1'b1;
+      run_changing = 1'b1;
+    end else if (offset == OFS_SEL) begin
+      read_value   = REG_DATA_W'(sel_r);
+      writable     = 1'b1;
+      run_changing = 1'b1;
+    end else if (sig_hit) begin
+      read_value = entry_built ? sig_r[entry] : '0;
+    end else if (exp_hit) begin
+      read_value   = entry_built ? exp_r[entry] : '0;
+      writable     = 1'b1;
+      run_changing = 1'b1;
+    end else begin
+      mapped = 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_reg_rsp = REG_RSP_NONE;
+    o_reg_rsp.hit = i_reg_req.valid && blk_hit && mapped;
+    o_reg_rsp.err = o_reg_rsp.hit && i_reg_req.write && (!writable || (run_changing && i_run_busy));
+    o_reg_rsp.rdata = o_reg_rsp.hit ? read_value : '0;
+  end
+
+  assign write_en = o_reg_rsp.hit && i_reg_req.write && !o_reg_rsp.err;
+
+  // REGISTER UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poly_r <= MISR_POLY_RESET;
+      sel_r  <= '1;
+      exp_r  <= '0;
+    end else if (write_en) begin
+      if (offset == OFS_POLY) begin
+        poly_r <= i_reg_req.wdata;
+      end
+      if (offset == OFS_SEL) begin
+        sel_r <= i_reg_req.wdata[NUM_ROM-1:0];
+      end
+      if (exp_hit && entry_built) begin
+        exp_r[entry] <= i_reg_req.wdata;
+      end
+    end
+  end
+
+  // RESULTS
+  // A ROM whose sweep an ABORT cut short keeps its old signature and is not
+  // reported swept.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sig_r           <= '0;
+      status_swept_r  <= '0;
+      status_differ_r <= '0;
+    end else if (run_end) begin
+      status_swept_r  <= swept;
+      status_differ_r <= differ_r;
+      for (int unsigned r = 0; r < NUM_ROM; r++) begin
+        if (swept[r]) begin
+          sig_r[r] <= misr[r];
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_run_registers_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_busy |=> $stable(
+      sel_r
+  ) && $stable(
+      poly_r
+  ) && $stable(
+      exp_r
+  ))
+  else $error("cmb_rom_ctrl: run-changing register written during a run");
+
+  a_err_with_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.err |-> o_reg_rsp.hit)
+  else $error("cmb_rom_ctrl: error answered for an address not mapped here");
+
+  a_test_mode_in_rom_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rom_test_mode != '0) |-> ($past(
+      i_rom_run
+  ) && ((o_rom_test_mode & ~sel_r) == '0)))
+  else $error("cmb_rom_ctrl: ROM in test mode outside a ROM run or its selection");
+
+  a_swept_only_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_end |-> (swept & ~sel_r) == '0)
+  else $error("cmb_rom_ctrl: unselected ROM reported swept");
+
+  a_mismatch_only_swept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_end |-> (differ_r & ~swept) == '0)
+  else $error("cmb_rom_ctrl: differ bit on a ROM that was not swept");
+`endif
 
 endmodule
