@@ -292,6 +292,8 @@ var
   arriving    : pop_t;
   written     : record_t;
   returned    : flags_t;
+  popping     : boolean;
+  bypass      : boolean;
 begin
   undefine root_nxt;
   undefine flags_nxt;
@@ -313,7 +315,15 @@ begin
     -- hold sources
     wrap_hold := false;
     for i : wrap_t do
-      if fail_fifo[i].count >= FIFO_DEPTH - WINDOW then wrap_hold := true; endif;
+      popping := false;
+      if !isundefined(pop_pipe[POP_STAGES - 1].tag) then
+        popping := pop_pipe[POP_STAGES - 1].take[i];
+      endif;
+      if popping then
+        if fail_fifo[i].count - 1 >= FIFO_DEPTH - WINDOW then wrap_hold := true; endif;
+      else
+        if fail_fifo[i].count >= FIFO_DEPTH - WINDOW then wrap_hold := true; endif;
+      endif;
     endfor;
     hold_in := hold_ret[RETURN_STAGES - 1] | halted | vec_fifo.count >= VEC_DEPTH - WINDOW;
 
@@ -344,7 +354,17 @@ begin
       endfor;
     endif;
 
-    -- collector, one decision per cycle on the vector FIFO head
+    -- collector, one decision per cycle on the oldest pending vector; with the
+    -- vector FIFO empty the returning vector is put at the head first and
+    -- counts as not pushed if the decision takes all of it
+    bypass := false;
+    if vec_fifo.count = 0 & !isundefined(flags[RETURN_STAGES - 1].tag) then
+      if any_bit(flags[RETURN_STAGES - 1].vec) then
+        vec_fifo.entry[0] := flags[RETURN_STAGES - 1];
+        vec_fifo.count := 1;
+        bypass := true;
+      endif;
+    endif;
     if vec_fifo.count > 0 & (phase = ABORTING | !halted) then
       head := vec_fifo.entry[0];
       pop_nxt.tag := head.tag;
@@ -402,7 +422,7 @@ begin
     endif;
 
     -- vector FIFO push of non-zero vectors
-    if !isundefined(flags[RETURN_STAGES - 1].tag) then
+    if !bypass & !isundefined(flags[RETURN_STAGES - 1].tag) then
       returned := flags[RETURN_STAGES - 1];
       if any_bit(returned.vec) then
         assert vec_fifo.count < VEC_DEPTH "vector FIFO overflow";
