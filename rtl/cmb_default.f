@@ -31,6 +31,10 @@ rtl/repair/cmb_ra_store.sv
 rtl/repair/cmb_ra_search.sv
 rtl/repair/cmb_ra.sv
 rtl/repair/cmb_repair_ctrl.sv
+rtl/repair/cmb_fuse_pkg.sv
+rtl/repair/cmb_fuse_port.sv
+rtl/repair/cmb_fuse_walk.sv
+rtl/repair/cmb_fuse_prog.sv
 rtl/repair/cmb_fuse_ctrl.sv
 rtl/rom/cmb_rom_wrap.sv
 rtl/rom/cmb_rom_ctrl.sv

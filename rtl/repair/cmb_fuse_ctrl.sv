@@ -1,6 +1,7 @@
 // Fuse controller: image walk and load, append-only programming, recovery and raw reads.
 module cmb_fuse_ctrl
   import cmb_pkg::*;
+  import cmb_fuse_pkg::*;
 #(
     localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST
 ) (
@@ -29,11 +30,11 @@ module cmb_fuse_ctrl
     output logic [ FUSE_BIT_W-1:0] o_fuse_bit,
 
     // repair segments
-    output logic         o_seg_clear,
-    output logic         o_seg_write,
-    output logic [INST_W-1:0] o_seg_inst,
-    output repair_word_t o_seg_word,
-    output logic         o_update,
+    output logic                      o_seg_clear,
+    output logic                      o_seg_write,
+    output logic         [INST_W-1:0] o_seg_inst,
+    output repair_word_t              o_seg_word,
+    output logic                      o_update,
 
     // PROGRAM source
     input  logic         [NUM_INST-1:0] i_prog_qualify,
@@ -41,27 +42,468 @@ module cmb_fuse_ctrl
     input  repair_word_t                i_prog_word
 );
 
-  // Placeholder until the controller is built: repair-valid follows the
-  // power-on reset, as in a build without the repair option.
-  assign o_reg_rsp      = REG_RSP_NONE;
-  assign o_busy         = 1'b0;
-  assign o_irq          = 1'b0;
-  assign o_repair_valid = i_por_n;
-  assign o_fuse_addr    = '0;
-  assign o_fuse_sense   = 1'b0;
-  assign o_fuse_pgm     = 1'b0;
-  assign o_fuse_bit     = '0;
-  assign o_seg_clear    = 1'b0;
-  assign o_seg_write    = 1'b0;
-  assign o_seg_inst     = '0;
-  assign o_seg_word     = '0;
-  assign o_update       = 1'b0;
-  assign o_prog_inst    = '0;
+  // REGISTER ADDRESSES
+  localparam logic [REG_ADDR_W-1:0] ADDR_CMD = REG_FUSE_BASE;
+  localparam logic [REG_ADDR_W-1:0] ADDR_STATUS = REG_FUSE_BASE + 10'd1;
+  localparam logic [REG_ADDR_W-1:0] ADDR_RETRY = REG_FUSE_BASE + 10'd2;
+  localparam logic [REG_ADDR_W-1:0] ADDR_SENSE = REG_FUSE_BASE + 10'd3;
+  localparam logic [REG_ADDR_W-1:0] ADDR_PULSE = REG_FUSE_BASE + 10'd4;
+  localparam logic [REG_ADDR_W-1:0] ADDR_ADDR = REG_FUSE_BASE + 10'd5;
+  localparam logic [REG_ADDR_W-1:0] ADDR_RDATA = REG_FUSE_BASE + 10'd6;
+  localparam logic [REG_ADDR_W-1:0] ADDR_RCHECK = REG_FUSE_BASE + 10'd7;
+  localparam logic [REG_ADDR_W-1:0] ADDR_IMAGE = REG_FUSE_BASE + 10'd8;
+
+  localparam logic [RETRY_W-1:0] RETRY_RESET = 4'd3;
+  localparam logic [SENSE_W-1:0] SENSE_RESET = 8'd8;
+  localparam logic [PULSE_W-1:0] PULSE_RESET = 16'd450;
+  localparam int unsigned CMD_W = 4;
+
+  typedef enum logic [2:0] {
+    CTRL_IDLE,
+    CTRL_ATTEMPT,    // segments cleared, walk started
+    CTRL_WALK,
+    CTRL_PROG,
+    CTRL_READ_REQ,
+    CTRL_READ_WAIT,
+    CTRL_DONE        // results, update and interrupt in one cycle
+  } ctrl_state_e;
+
+  typedef enum logic [2:0] {
+    JOB_POWER_ON,
+    JOB_LOAD,
+    JOB_PROGRAM,
+    JOB_RECOVER,
+    JOB_READ
+  } job_e;
+
+  ctrl_state_e                     state_r;
+  ctrl_state_e                     state_nxt;
+  job_e                            job_r;
+  job_e                            job_nxt;
+  logic         [   ATTEMPT_W-1:0] attempts_r;
+  logic         [   ATTEMPT_W-1:0] attempts_nxt;
+  fuse_result_e                    outcome_r;  // result of the running command
+  fuse_result_e                    outcome_nxt;
+  logic                            load_job;
+
+  // Settings and READ results, core reset
+  logic         [     RETRY_W-1:0] retry_load_r;
+  logic         [     RETRY_W-1:0] retry_pgm_r;
+  logic         [     SENSE_W-1:0] sense_len_r;
+  logic         [     PULSE_W-1:0] pulse_len_r;
+  logic         [ FUSE_ADDR_W-1:0] read_addr_r;
+  fuse_read_t                      read_word_r;
+  fuse_result_e                    result_r;
+
+  // Load state, power-on reset only
+  logic                            pending_r;
+  logic                            repair_valid_r;
+  logic                            last_blank_r;
+  logic                            last_corrupt_r;
+  logic                            last_interrupted_r;
+  logic                            last_applied_r;
+  logic                            last_void_r;
+  logic         [     RETRY_W-1:0] last_attempts_r;
+  logic         [  FUSE_POS_W-1:0] image_end_r;
+  logic         [FUSE_COUNT_W-1:0] image_segments_r;
+  logic         [FUSE_COUNT_W-1:0] image_records_r;
+
+  // Units
+  logic                            walk_start;
+  logic                            walk_done;
+  fuse_scan_t                      scan;
+  logic                            walk_req_valid;
+  logic         [ FUSE_ADDR_W-1:0] walk_req_addr;
+  logic                            prog_start;
+  logic                            prog_done;
+  fuse_result_e                    prog_result;
+  logic                            prog_req_valid;
+  logic                            prog_req_pgm;
+  logic         [ FUSE_ADDR_W-1:0] prog_req_addr;
+  logic         [  FUSE_BIT_W-1:0] prog_req_bit;
+  logic                            port_req_valid;
+  logic                            port_req_ready;
+  logic         [ FUSE_ADDR_W-1:0] port_req_addr;
+  logic                            rd_valid;
+  fuse_read_t                      rd;
+  logic                            pgm_done;
+
+  // REGISTER ACCESS
+  logic                            reg_hit;
+  logic                            reg_write;
+  logic                            reg_read_only;
+  logic         [       CMD_W-1:0] cmd_bits;
+  logic                            cmd_multiple;
+  logic                            cmd_blocked;
+  logic                            cmd_refused;
+  logic                            cmd_accept;
+  logic                            reg_err;
+  logic         [  REG_DATA_W-1:0] read_value;
+
+  assign reg_hit = i_reg_req.valid
+                && (i_reg_req.addr >= ADDR_CMD) && (i_reg_req.addr <= ADDR_IMAGE);
+  assign reg_read_only = (i_reg_req.addr == ADDR_STATUS) || (i_reg_req.addr == ADDR_RDATA)
+                      || (i_reg_req.addr == ADDR_RCHECK) || (i_reg_req.addr == ADDR_IMAGE);
+
+  // Commands wait for the run, the chain and this block. A write of 0 does
+  // nothing and is not refused.
+  assign cmd_bits = i_reg_req.wdata[CMD_W-1:0];
+  assign cmd_multiple = !at_most_one(64'(cmd_bits));
+  assign cmd_blocked = (cmd_bits != '0) && (i_run_busy || i_chain_busy || o_busy);
+  assign cmd_refused = cmd_multiple || cmd_blocked || (cmd_bits[FUSE_PROGRAM] && !i_ra_valid);
+
+  assign reg_err = reg_hit && i_reg_req.write
+                && (reg_read_only || ((i_reg_req.addr == ADDR_CMD) && cmd_refused));
+  assign reg_write = reg_hit && i_reg_req.write && !reg_err;
+  assign cmd_accept = reg_write && (i_reg_req.addr == ADDR_CMD) && (cmd_bits != '0);
+
+  always_comb begin
+    read_value = '0;
+    unique case (i_reg_req.addr)
+      ADDR_STATUS: begin
+        read_value[0]     = o_busy;
+        read_value[1]     = pending_r;
+        read_value[2]     = last_blank_r;
+        read_value[3]     = last_corrupt_r;
+        read_value[4]     = last_interrupted_r;
+        read_value[5]     = last_applied_r;
+        read_value[6]     = last_void_r;
+        read_value[11:8]  = last_attempts_r;
+        read_value[14:12] = result_r;
+      end
+      ADDR_RETRY: begin
+        read_value[3:0]  = retry_load_r;
+        read_value[11:8] = retry_pgm_r;
+      end
+      ADDR_SENSE: read_value[SENSE_W-1:0] = sense_len_r;
+      ADDR_PULSE: read_value[PULSE_W-1:0] = pulse_len_r;
+      ADDR_ADDR:  read_value[FUSE_ADDR_W-1:0] = read_addr_r;
+      ADDR_RDATA: read_value = read_word_r.raw[FUSE_DATA_W-1:0];
+      ADDR_RCHECK: begin
+        read_value[FUSE_CHECK_W-1:0] = read_word_r.raw[FUSE_WORD_W-1:FUSE_DATA_W];
+        read_value[8]                = read_word_r.corrected;
+        read_value[9]                = read_word_r.uncorrectable;
+        read_value[10]               = read_word_r.blank;
+        read_value[11]               = read_word_r.void_word;
+      end
+      ADDR_IMAGE: begin
+        read_value[FUSE_POS_W-1:0] = image_end_r;
+        read_value[23:16]          = image_segments_r;
+        read_value[31:24]          = image_records_r;
+      end
+      default:    ;
+    endcase
+  end
+
+  always_comb begin
+    o_reg_rsp       = REG_RSP_NONE;
+    o_reg_rsp.hit   = reg_hit;
+    o_reg_rsp.err   = reg_err;
+    o_reg_rsp.rdata = reg_hit ? read_value : '0;
+  end
+
+  // SETTINGS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_load_r <= RETRY_RESET;
+      retry_pgm_r  <= RETRY_RESET;
+      sense_len_r  <= SENSE_RESET;
+      pulse_len_r  <= PULSE_RESET;
+      read_addr_r  <= '0;
+    end else if (reg_write) begin
+      unique case (i_reg_req.addr)
+        ADDR_RETRY: begin
+          retry_load_r <= i_reg_req.wdata[3:0];
+          retry_pgm_r  <= i_reg_req.wdata[11:8];
+        end
+        ADDR_SENSE: sense_len_r <= i_reg_req.wdata[SENSE_W-1:0];
+        ADDR_PULSE: pulse_len_r <= i_reg_req.wdata[PULSE_W-1:0];
+        ADDR_ADDR: read_addr_r <= i_reg_req.wdata[FUSE_ADDR_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // COMMAND SEQUENCE
+  logic retry;
+  logic final_scan;
+
+  assign load_job   = (job_r == JOB_POWER_ON) || (job_r == JOB_LOAD);
+  assign retry      = scan.corrupt && (attempts_r <= ATTEMPT_W'(retry_load_r));
+  assign final_scan = (state_r == CTRL_WALK) && walk_done && !retry;
+
+  always_comb begin
+    state_nxt    = state_r;
+    job_nxt      = job_r;
+    attempts_nxt = attempts_r;
+    outcome_nxt  = outcome_r;
+    prog_start   = 1'b0;
+
+    unique case (state_r)
+      // The power-on load goes first, while no command can be accepted.
+      CTRL_IDLE: begin
+        attempts_nxt = '0;
+        if (pending_r) begin
+          job_nxt   = JOB_POWER_ON;
+          state_nxt = CTRL_ATTEMPT;
+        end else if (cmd_accept) begin
+          unique case (1'b1)
+            cmd_bits[FUSE_LOAD]:    job_nxt = JOB_LOAD;
+            cmd_bits[FUSE_PROGRAM]: job_nxt = JOB_PROGRAM;
+            cmd_bits[FUSE_RECOVER]: job_nxt = JOB_RECOVER;
+            default:                job_nxt = JOB_READ;
+          endcase
+          state_nxt = cmd_bits[FUSE_READ] ? CTRL_READ_REQ : CTRL_ATTEMPT;
+        end
+      end
+
+      CTRL_ATTEMPT: begin
+        attempts_nxt = attempts_r + 1'b1;
+        state_nxt    = CTRL_WALK;
+      end
+
+      CTRL_WALK: begin
+        if (walk_done) begin
+          if (retry) begin
+            state_nxt = CTRL_ATTEMPT;
+          end else if (load_job) begin
+            outcome_nxt = scan.corrupt ? FUSE_RES_CORRUPT : FUSE_RES_OK;
+            state_nxt   = CTRL_DONE;
+          end else if ((job_r == JOB_PROGRAM) && !scan.corrupt) begin
+            prog_start = 1'b1;
+            state_nxt  = CTRL_PROG;
+          end else if ((job_r == JOB_RECOVER) && scan.partial) begin
+            prog_start = 1'b1;
+            state_nxt  = CTRL_PROG;
+          end else begin
+            outcome_nxt = scan.corrupt ? FUSE_RES_CORRUPT : FUSE_RES_NOTHING;
+            state_nxt   = CTRL_DONE;
+          end
+        end
+      end
+
+      CTRL_PROG: begin
+        if (prog_done) begin
+          outcome_nxt = prog_result;
+          state_nxt   = CTRL_DONE;
+        end
+      end
+
+      CTRL_READ_REQ: begin
+        if (port_req_ready) state_nxt = CTRL_READ_WAIT;
+      end
+
+      CTRL_READ_WAIT: begin
+        if (rd_valid) begin
+          outcome_nxt = FUSE_RES_OK;
+          state_nxt   = CTRL_DONE;
+        end
+      end
+
+      CTRL_DONE: state_nxt = CTRL_IDLE;
+
+      default: state_nxt = CTRL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= CTRL_IDLE;
+      job_r       <= JOB_POWER_ON;
+      attempts_r  <= '0;
+      outcome_r   <= FUSE_RES_NONE;
+      result_r    <= FUSE_RES_NONE;
+      read_word_r <= '0;
+    end else begin
+      state_r    <= state_nxt;
+      job_r      <= job_nxt;
+      attempts_r <= attempts_nxt;
+      outcome_r  <= outcome_nxt;
+      if (state_r == CTRL_DONE && job_r != JOB_POWER_ON) result_r <= outcome_r;
+      if (state_r == CTRL_READ_WAIT && rd_valid) read_word_r <= rd;
+    end
+  end
+
+  // LOAD RESULTS
+  // These registers survive a core reset. Each takes its new value only
+  // while the core is out of reset, so a load cut by a reset changes nothing
+  // and runs again from the pending flag.
+  logic load_end;
+  logic load_good;
+
+  assign load_end  = (state_r == CTRL_DONE) && load_job;
+  assign load_good = !scan.corrupt && !scan.blank;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      pending_r          <= 1'b1;
+      repair_valid_r     <= 1'b0;
+      last_blank_r       <= 1'b0;
+      last_corrupt_r     <= 1'b0;
+      last_interrupted_r <= 1'b0;
+      last_applied_r     <= 1'b0;
+      last_void_r        <= 1'b0;
+      last_attempts_r    <= '0;
+      image_end_r        <= '0;
+      image_segments_r   <= '0;
+      image_records_r    <= '0;
+    end else if (i_rst_n) begin
+      if (load_end && (job_r == JOB_POWER_ON)) pending_r <= 1'b0;
+      if ((load_end && !scan.corrupt) || i_chain_update) repair_valid_r <= 1'b1;
+      if (load_end) begin
+        last_blank_r       <= scan.blank;
+        last_corrupt_r     <= scan.corrupt;
+        last_interrupted_r <= scan.interrupted;
+        last_applied_r     <= load_good;
+        last_void_r        <= scan.void_seen;
+        last_attempts_r    <= attempts_r[ATTEMPT_W-1] ? '1 : attempts_r[RETRY_W-1:0];
+      end
+      if (final_scan) begin
+        image_end_r      <= scan.image_end;
+        image_segments_r <= scan.segments;
+        image_records_r  <= scan.records;
+      end
+    end
+  end
+
+  // UNITS
+  logic [FUSE_POS_W-1:0] prog_position;
+
+  assign walk_start    = (state_r == CTRL_ATTEMPT);
+  assign prog_position = (job_r == JOB_RECOVER) ? scan.recover_pos : scan.image_end;
+
+  cmb_fuse_walk u_walk (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (walk_start),
+      .i_stage    (load_job),
+      .o_done     (walk_done),
+      .o_scan     (scan),
+      .o_req_valid(walk_req_valid),
+      .i_req_ready(port_req_ready),
+      .o_req_addr (walk_req_addr),
+      .i_rd_valid (rd_valid),
+      .i_rd       (rd),
+      .o_seg_write(o_seg_write),
+      .o_seg_inst (o_seg_inst),
+      .o_seg_word (o_seg_word)
+  );
+
+  cmb_fuse_prog u_prog (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (prog_start),
+      .i_recover  (job_r == JOB_RECOVER),
+      .i_commit   (scan.partial_commit),
+      .i_position (prog_position),
+      .i_retry    (retry_pgm_r),
+      .o_done     (prog_done),
+      .o_result   (prog_result),
+      .i_qualify  (i_prog_qualify),
+      .o_prog_inst(o_prog_inst),
+      .i_prog_word(i_prog_word),
+      .o_req_valid(prog_req_valid),
+      .i_req_ready(port_req_ready),
+      .o_req_pgm  (prog_req_pgm),
+      .o_req_addr (prog_req_addr),
+      .o_req_bit  (prog_req_bit),
+      .i_rd_valid (rd_valid),
+      .i_rd       (rd),
+      .i_pgm_done (pgm_done)
+  );
+
+  // Only the unit of the current state requests.
+  assign port_req_valid = walk_req_valid || prog_req_valid || (state_r == CTRL_READ_REQ);
+  always_comb begin
+    unique case (state_r)
+      CTRL_WALK: port_req_addr = walk_req_addr;
+      CTRL_PROG: port_req_addr = prog_req_addr;
+      default:   port_req_addr = read_addr_r;
+    endcase
+  end
+
+  cmb_fuse_port u_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sense_len (sense_len_r),
+      .i_pulse_len (pulse_len_r),
+      .i_req_valid (port_req_valid),
+      .o_req_ready (port_req_ready),
+      .i_req_pgm   (prog_req_pgm),
+      .i_req_addr  (port_req_addr),
+      .i_req_bit   (prog_req_bit),
+      .o_rd_valid  (rd_valid),
+      .o_rd        (rd),
+      .o_pgm_done  (pgm_done),
+      .o_fuse_addr (o_fuse_addr),
+      .o_fuse_sense(o_fuse_sense),
+      .i_fuse_rdata(i_fuse_rdata),
+      .o_fuse_pgm  (o_fuse_pgm),
+      .o_fuse_bit  (o_fuse_bit)
+  );
+
+  // OUTPUTS
+  // A corrupt load clears the segments again, so no staged record is left for
+  // a later chain UPDATE.
+  assign o_seg_clear    = load_job && ((state_r == CTRL_ATTEMPT) || (load_end && scan.corrupt));
+  assign o_update       = load_end && load_good && i_rst_n;
+  assign o_irq          = (state_r == CTRL_DONE) && i_rst_n;
+  assign o_busy         = pending_r || (state_r != CTRL_IDLE);
+  assign o_repair_valid = repair_valid_r;
 
   logic unused;
-  assign unused = ^{
-    i_clk, i_rst_n, i_reg_req, i_run_busy, i_chain_busy, i_ra_valid, i_chain_update,
-    i_fuse_rdata, i_prog_qualify, i_prog_word
-  };
+  assign unused = ^{i_reg_req.wdata[REG_DATA_W-1:16], read_word_r.data};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned IDLE_BOUND = 16;
+  localparam int unsigned OPS_BOUND = 1 << 17;
+
+  logic [ 4:0] port_idle_r;  // busy cycles since the macro port last worked
+  logic [19:0] ops_r;  // macro operations of the running command
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_busy) begin
+      port_idle_r <= '0;
+      ops_r       <= '0;
+    end else begin
+      port_idle_r <= (o_fuse_sense || o_fuse_pgm) ? '0 : port_idle_r + 5'(port_idle_r != '1);
+      ops_r       <= ops_r + 20'(port_req_valid && port_req_ready);
+    end
+  end
+
+  a_busy_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(port_idle_r) < IDLE_BOUND);
+
+  a_busy_ops_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ops_r) <= OPS_BOUND);
+
+  a_one_requester :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {walk_req_valid, prog_req_valid, state_r == CTRL_READ_REQ}
+  ));
+
+  a_walk_owns_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_req_valid |-> state_r == CTRL_WALK);
+
+  a_prog_owns_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_req_valid |-> state_r == CTRL_PROG);
+
+  a_update_only_good_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_update |-> load_job && !scan.corrupt && !scan.blank);
+
+  a_stage_only_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_write |-> load_job);
+
+  a_irq_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |=> !o_irq);
+
+  a_command_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_accept |-> state_r == CTRL_IDLE);
+
+  a_pending_means_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> o_busy);
+`endif
 
 endmodule
