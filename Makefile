@@ -3,7 +3,7 @@
 BUILDS      ?= default lean max pnr
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
-TEST_JOBS   ?= 4
+TEST_JOBS   ?= $(JOBS)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
@@ -16,10 +16,14 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra test-model test-top test-top-model test-lean \
-	test-max test-campaign-model test-campaign
+	test-max test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
+	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
+	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
+	test-repair-reset test-rom test-rom-max \
+	$(addprefix test-option-,$(VARIANTS))
 
 .PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
-	mutant-fabric mutant-wrap mutant-ra clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+	mutant-fabric mutant-wrap mutant-ra mutant-repair mutant-fuse mutant-rom mutant-diag clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
 	$(SUITES)
 
 all: lint elab test
@@ -70,9 +74,12 @@ $(addprefix elab-default-,$(VARIANTS)): elab-default-%:
 # are not in dv/known_failures.txt.
 TEST_DIR := $(abspath $(BUILD_DIR))/test
 
+# Every harness binary is built first by this one make, so suites that share a
+# model library never build it twice at the same time.
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.out
+	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) tb-binaries > $(BUILD_DIR)/tb-binaries.log 2>&1
 	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(SUITES)
 	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
@@ -84,22 +91,50 @@ unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra: unit-%:
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
 	  echo "$@: $$(tail -n 1 $(TEST_DIR)/$@.out)"; exit $$status
 
-# Top-level harness: one Verilator model of the build with the C++ harness,
-# the memory models and the reference model linked in.
+# Top-level harness: one Verilator model library per file list and option set,
+# shared by every test program of that build, and linked with the C++ harness,
+# the memory models and the reference model.
+VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
-TB_FLAGS := --cc --exe --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
+TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
 	--no-timing -j $(JOBS) --top-module cmb_tb_top --prefix Vcmb_tb_top
-TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -DCMB_TOP_TEST_DIR=\\\"$(CURDIR)/dv/tests/top\\\"
+TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
+	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
+TB_LINK  := -pthread -latomic
+
+# scripts/coverage.sh adds the coverage options and the dump hook here
+TB_FLAGS += $(COVERAGE_FLAGS)
+TB_CPP   += $(COVERAGE_CPP)
 
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 TB_SRC   := $(wildcard dv/tb/* dv/model/*)
 
-# tb_rule(binary, file list, test sources)
+# Model library name of a file list and its Verilator options
+tb_model_name = $(shell echo "$(basename $(notdir $(1)))$(2)" | tr -c 'A-Za-z0-9\n' '_')
+
+# tb_model(name, file list, Verilator options), defined once per name
+define tb_model
+$(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) dv/tb/cmb_tb_top.sv $(filter $(BUILD_DIR)/%,$(2))
+	@mkdir -p $(BUILD_DIR)/tb/model_$(1)
+	$(VERILATOR) $(TB_FLAGS) $(3) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) dv/tb/cmb_tb_top.sv \
+	  -CFLAGS "-O2" > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/tb/model_$(1).build.log; echo "BUILD FAILED model_$(1)"; exit 1; }
+endef
+
+# tb_rule(binary, file list, test sources[, Verilator options])
+TB_BINARIES :=
 define tb_rule
-$(BUILD_DIR)/tb/$(1)/$(1): $(RTL_SRC) $(TB_SRC) $(3)
+TB_BINARIES += $(BUILD_DIR)/tb/$(1)/$(1)
+$(if $(TB_MODEL_$(call tb_model_name,$(2),$(4))),,\
+  $(eval TB_MODEL_$(call tb_model_name,$(2),$(4)) := 1)\
+  $(eval $(call tb_model,$(call tb_model_name,$(2),$(4)),$(2),$(4))))
+$(BUILD_DIR)/tb/$(1)/$(1): $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/Vcmb_tb_top__ALL.a \
+  $(TB_SRC) $(3)
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD_DIR)/tb/$(1) -f $(2) dv/tb/cmb_tb_top.sv \
-	  -CFLAGS "$(TB_CFLAGS)" $(addprefix $(CURDIR)/,$(TB_CPP) $(3)) -o $(1) \
+	$(CXX) $(TB_CFLAGS) -I$(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4)) \
+	  -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd \
+	  $(TB_CPP) $(3) $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/Vcmb_tb_top__ALL.a \
+	  $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/libverilated.a $(TB_LINK) -o $$@ \
 	  > $(BUILD_DIR)/tb/$(1).build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/tb/$(1).build.log; echo "BUILD FAILED $(1)"; exit 1; }
 endef
 
@@ -162,6 +197,111 @@ test-campaign-model:
 test-campaign:
 	$(call run_suite,test-campaign,campaign_rtl,--jobs $(JOBS))
 
+# Fuse image model in plain C++, fuse controller at the top of the default build
+$(BUILD_DIR)/tb/fuse_image/fuse_image: dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp \
+  $(wildcard dv/model/*.h) dv/tests/model/test_fuse_image.cpp
+	@mkdir -p $(@D)
+	$(CXX_TEST) dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp dv/tests/model/test_fuse_image.cpp \
+	  -o $@ || { echo "BUILD FAILED fuse_image"; exit 1; }
+
+$(eval $(call tb_rule,fuse_top,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/tests/top/cmb_fuse_test.cpp))
+
+test-fuse-image:
+	$(call run_suite,test-fuse-image,fuse_image,)
+
+# The three fuse suites share one binary, which make builds once ahead of them
+test-fuse-load test-fuse-program test-fuse-cut: $(BUILD_DIR)/tb/fuse_top/fuse_top
+
+test-fuse-load:
+	$(call run_suite,test-fuse-load,fuse_top,load)
+
+test-fuse-program:
+	$(call run_suite,test-fuse-program,fuse_top,program)
+
+test-fuse-cut:
+	$(call run_suite,test-fuse-cut,fuse_top,cut)
+
+# Fail capture: one harness binary per build serves the directed cases and the
+# replay maps. Suites that share a binary name it as a prerequisite, so that a
+# parallel make builds it once.
+$(eval $(call tb_rule,diag_default,rtl/cmb_default.f,dv/tests/top/cmb_diag_test.cpp))
+$(eval $(call tb_rule,diag_max,rtl/cmb_max.f,dv/tests/top/cmb_diag_test.cpp))
+$(eval $(call tb_rule,diag_lean,rtl/cmb_lean.f,dv/tests/top/cmb_diag_test.cpp))
+
+DIAG_CASES := t1_no_hold t2_garbage_stop_one t3_log_one_short dr4_three_instances t4_stop_sixteen \
+	t5_resume_draining t6_last_read t7_abort_stopped t8_instance_order t9_reset_stopped abort_in_flight \
+	tap_reset_stopped resume_not_stopped access_after_resets dr3_alternate_slots targets_with_fails \
+	stop_alignment port_alignment count_mode_no_wait
+DIAG_GARBAGE_CASES := garbage_stop garbage_saturation openocd_log_record
+DIAG_MAX_CASES := t3_max_instances_2_9 t4_stop_sixteen t6_last_read dr3_alternate_slots replay_max
+
+$(BUILD_DIR)/tb/test_fail_log/test_fail_log: $(MODEL_CPP) $(wildcard dv/model/*.h) dv/tests/model/test_fail_log.cpp
+	@mkdir -p $(@D)
+	$(CXX_TEST) $(MODEL_CPP) dv/tests/model/test_fail_log.cpp -o $@ || { echo "BUILD FAILED test_fail_log"; exit 1; }
+
+test-diag-model:
+	$(call run_suite,test-diag-model,test_fail_log,$(CURDIR)/rtl/cfg/default/cmb_cfg_pkg.sv)
+
+test-diag test-diag-garbage test-diag-replay-a test-diag-replay-b: $(BUILD_DIR)/tb/diag_default/diag_default
+
+test-diag:
+	$(call run_suite,test-diag,diag_default,$(DIAG_CASES))
+
+test-diag-garbage:
+	$(call run_suite,test-diag-garbage,diag_default,$(DIAG_GARBAGE_CASES))
+
+test-diag-replay-a:
+	$(call run_suite,test-diag-replay-a,diag_default,replay_a)
+
+test-diag-replay-b:
+	$(call run_suite,test-diag-replay-b,diag_default,replay_b)
+
+test-diag-max:
+	$(call run_suite,test-diag-max,diag_max,$(DIAG_MAX_CASES))
+
+test-diag-lean:
+	$(call run_suite,test-diag-lean,diag_lean,lean_absent)
+
+# Redundancy analysis, repair chain and retest at the top of the default build,
+# against the reference model and the analysis model. The suites share one binary.
+$(eval $(call tb_rule,repair_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_repair_test.cpp))
+
+test-repair-ra test-repair-builtin test-repair-chain test-repair-retest test-repair-reset: \
+  $(BUILD_DIR)/tb/repair_default/repair_default
+
+test-repair-ra:
+	$(call run_suite,test-repair-ra,repair_default,ra)
+
+test-repair-builtin:
+	$(call run_suite,test-repair-builtin,repair_default,builtin)
+
+test-repair-chain:
+	$(call run_suite,test-repair-chain,repair_default,chain)
+
+test-repair-retest:
+	$(call run_suite,test-repair-retest,repair_default,retest)
+
+test-repair-reset:
+	$(call run_suite,test-repair-reset,repair_default,reset)
+
+# ROM test at the top of the default and max builds
+$(eval $(call tb_rule,rom_default,rtl/cmb_default.f,dv/tests/top/cmb_rom_test.cpp))
+$(eval $(call tb_rule,rom_max,rtl/cmb_max.f,dv/tests/top/cmb_rom_test.cpp))
+
+test-rom:
+	$(call run_suite,test-rom,rom_default,)
+
+test-rom-max:
+	$(call run_suite,test-rom-max,rom_max,)
+
+# Default build with one option left out, one binary per variant with the
+# option's parameter overridden at the testbench top
+$(foreach variant,$(VARIANTS),$(eval $(call tb_rule,option_$(variant),rtl/cmb_default.f,\
+  dv/tests/top/cmb_option_test.cpp,-G$(call variant_param,$(variant))=0)))
+
+$(addprefix test-option-,$(VARIANTS)): test-option-%:
+	$(call run_suite,test-option-$*,option_$*,)
+
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the
 # tree by scripts/mutants.py and run against the smallest suite that covers its
@@ -184,6 +324,16 @@ mutant-wrap:
 	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX="10"
 mutant-ra:
 	@$(call UNIT_MAKE,ra)
+mutant-repair:
+	@$(MAKE) --no-print-directory test-repair-chain test-repair-retest
+	@cat $(TEST_DIR)/test-repair-chain.out $(TEST_DIR)/test-repair-retest.out | grep -E "^[0-9]+ passed"
+mutant-diag:
+	@$(MAKE) --no-print-directory test-diag
+mutant-rom:
+	@$(MAKE) --no-print-directory test-rom
+mutant-fuse:
+	@$(MAKE) --no-print-directory test-fuse-load test-fuse-program
+	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-program.out | grep -E "^[0-9]+ passed"
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -208,3 +358,14 @@ synth: $(addprefix synth-,$(SYN_BUILDS))
 $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	$(ORFS) BUILD=$* synth
 	$(ORFS) BUILD=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# FORMAL AND COVERAGE
+.PHONY: formal coverage
+formal:
+	@$(MAKE) --no-print-directory -C formal -j 2 all BUILD_DIR=$(abspath $(BUILD_DIR))/formal
+
+coverage:
+	@scripts/coverage.sh $(BUILD_DIR)/coverage
+
+.PHONY: tb-binaries
+tb-binaries: $(TB_BINARIES)

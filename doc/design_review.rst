@@ -5,8 +5,8 @@ Design review
 We reviewed the plan before any design work by working concrete cases through
 it. Every fault below was fixed in the architecture, and the fix is part of
 ``interface.rst``. DR rows come from the first pass and SR rows from a second
-pass over the plan. A test marked "planned" belongs to a unit that is not
-built yet.
+pass over the plan. The last column names the suite (and case) that covers
+each row.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +47,7 @@ built yet.
      - Only non-zero vectors enter the vector FIFO, which is part of the hold
        loop. Every FIFO has room for the whole hold window. Stop drives the
        root hold directly.
-     - Hold-protocol model (make model), planned fail capture test
+     - Hold-protocol model (make model), test-diag (dr3_alternate_slots, t2_garbage_stop_one)
    * - DR-4
      - The log holds 15 records and one slot fails in instances 2 and 9.
        Logging instance 2 fills the log, then count mode consumes the whole
@@ -55,7 +55,7 @@ built yet.
      - medium
      - A vector bit is cleared as its record is logged. Only the bits left
        are counted and popped.
-     - Planned: fail capture test
+     - test-diag (t3_log_one_short, dr4_three_instances), test-diag-max
    * - DR-5
      - Two spare rows, one spare column and a four-cell store. Rows 10 and 20
        each have two faulty bits that never fail in the same read, then row
@@ -67,7 +67,7 @@ built yet.
        spares still free. Promoted lines leave the store, the column rule runs
        before a cell is stored, and an instance lacking one spare kind needs
        no store.
-     - Planned: redundancy analysis test
+     - unit-ra (dr5_store cases, one_stuck_cell)
    * - DR-6
      - Wafer sort fuses spare row 0 onto row 100. At final test a new defect
        on row 200 takes spare row 0 again, which undoes the repair of row
@@ -75,7 +75,7 @@ built yet.
      - high
      - Each analysis starts from the applied repair and reports the merged
        word.
-     - Planned: redundancy analysis test
+     - unit-ra (dr6_seed_kept), test-fuse-program (final test keeps the wafer-sort repair)
    * - DR-7
      - An odd number of TAP accesses, then Test-Logic-Reset or a core reset
        alone. The toggle of the side in reset returns to 0, the other side
@@ -94,7 +94,7 @@ built yet.
      - high
      - Applied repair and its valid flag reset only on ``i_por_n``, and
        ``o_repair_valid`` reports it.
-     - Planned: repair chain test
+     - test-repair-reset, test-fuse-load (core reset with repaired rows in use)
    * - DR-9
      - Final-test programming of a second segment stops after its header
        (reset, power loss or weak bits). The load refuses the whole image for
@@ -104,7 +104,7 @@ built yet.
      - The commit word is programmed last. A segment without it is skipped
        by its length and flagged. A word may be pulsed again while it has no
        bit outside its target.
-     - Planned: fuse controller test
+     - test-fuse-cut (cut after every pulse), test-fuse-program
    * - DR-10
      - Four flips turn a header of data weight 1 (codeword weight 4) into a
        blank word. A loader that stops at the first blank word applies only
@@ -113,7 +113,7 @@ built yet.
      - The image ends at the first blank header position and every later
        word must be blank. The header has a tag and is covered by the CRC.
        The commit word is a high-weight constant.
-     - Planned: fuse controller test
+     - test-fuse-load (header_cases)
    * - DR-11
      - Forming the first group one instance per cycle adds about 30 cycles,
        and waiting for the repair search about 100, against 64 cycles of
@@ -121,7 +121,8 @@ built yet.
      - medium
      - The first group is formed while idle. Done does not wait for the
        search, and verdicts have their own valid bit.
-     - Top test ``targets``, sequencer unit test (March C- cycle count)
+     - Top test ``targets``, sequencer unit test (March C- cycle count),
+       test-repair-ra (RA_STATUS.valid after done, RUN_CYCLES unchanged)
    * - SR-1
      - A core reset during the power-on fuse load. Only the release of
        ``i_por_n`` starts the load, so once ``i_rst_n`` rises nothing starts
@@ -131,7 +132,7 @@ built yet.
      - A load-pending flag that only ``i_por_n`` sets and only a finished
        load clears. The load starts or restarts whenever the flag is set and
        core reset is released.
-     - Planned: fuse controller test
+     - test-fuse-load (power-on load with both resets), test-fuse-cut
    * - SR-2
      - Row 5 fails and gets spare row 0, which is itself faulty. In the
        retest the analysis is seeded and row 5 fails again. Treated as
@@ -141,7 +142,7 @@ built yet.
      - high
      - Seeded lines are kept apart from lines promoted in the current pass.
        Any fail on a seeded line makes the instance unrepairable.
-     - Planned: redundancy analysis test
+     - unit-ra (seeded_row_fails, seeded_col_fails), test-repair-retest (faulty spare)
    * - SR-3
      - Programming is cut after two bits of a new header are burnt. At the
        next power-on the header has a double error and no known length, so
@@ -153,7 +154,7 @@ built yet.
      - Skipped segments are exempt from decode and CRC checks. RECOVER burns
        a partial header to all ones, which the loader skips as one void word.
        An all-one array is still corrupt.
-     - Planned: fuse controller test
+     - test-fuse-cut (RECOVER, later PROGRAM)
    * - SR-4
      - A segment of length 7 at words 7 to 13 gets the four flips of length
        bit 3 and the three check bits that cover it. This is a valid
@@ -165,7 +166,7 @@ built yet.
      - When a commit position is blank, the segment's whole span is searched
        for the commit constant. If it is found, or the span runs past the end
        of the array, the image is corrupt and nothing is applied.
-     - Planned: fuse controller test
+     - test-fuse-load (header_cases, four-flip header of another length)
    * - SR-5
      - Both bridge sides reset together with a toggle handshake in which each
        side adopts the other's level. The request toggle is 1 and the core
@@ -188,3 +189,58 @@ built yet.
        a synchronous reset. This is the only exception to the synchronous
        reset rule.
      - TAP unit test ``async_trst_in_shift_dr``
+
+Findings while building
+=======================
+
+Building the option units showed five more cases. Each was worked through the
+same way and fixed in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BR-1
+     - A memory that fails on every read, in count mode. The collector decides
+       only on the head of its vector FIFO and a wrapper counts a popped entry
+       as used until the next cycle, so the wrapper FIFOs reach their hold
+       level and 8,192 slots take 11,548 cycles, though count mode must not
+       wait.
+     - medium
+     - With the vector FIFO empty the collector decides on the arriving
+       vector, and a wrapper counts an entry popped in the same cycle as
+       free. The hold model carries both rules (``make model``).
+     - test-diag-garbage (``garbage_saturation``), test-diag (``t1_no_hold``)
+   * - BR-2
+     - A power cut while the commit word itself is programmed leaves a commit
+       word that is neither blank nor exact. The load calls the image corrupt
+       for good and RECOVER writes nothing, which breaks DR-9.
+     - high
+     - RECOVER also completes a partial commit word whose segment passes
+       every other check and which only blank words follow.
+     - test-fuse-cut (cut after every pulse)
+   * - BR-3
+     - A ROM run leaves the first group's member bits on the fabric, so SRAM
+       wrappers act on the ROM read slots while their ports are functional.
+     - medium
+     - The fabric's member bits are gated by the SRAM run state.
+     - test-rom (wrapper assertions on)
+   * - BR-4
+     - The default build with HAS_DIAG overridden to 0 at the top keeps the
+       wrapper FIFOs, which nothing pops, so a run with a few fails holds for
+       good.
+     - high
+     - The wrappers take HAS_DIAG from the top, not from the build package.
+     - test-option-no-diag
+   * - BR-5
+     - The latency table put every memory access at t + FABRIC_LAT + 3,
+       while the wrappers pad their receive stage so that read data returns
+       in the same cycle for read latencies 1 to 3.
+     - low
+     - The table gives t + FABRIC_LAT + 6 - read latency.
+     - test-diag (``port_alignment``)

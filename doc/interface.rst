@@ -940,8 +940,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``LOG_TOTAL``
      - RO
      - 0
-     - Records logged since START, including those released by RESUME,
-       saturating
+     - [31:0] records logged since START, including those released by
+       RESUME, saturating
    * - 0x060
      - ``RA_STATUS``
      - RO
@@ -1154,10 +1154,13 @@ Start and end
 A START is accepted only while no run is busy and the fuse controller and
 the repair chain are idle. In the cycle it is accepted, ``done``, ``fail``,
 ``error``, ``err_code`` and ``aborted`` clear, ``busy`` rises,
-``RUN_CYCLES`` restarts at 0, and ``INST_FAIL``, all ``FAIL_COUNT``
-registers, ``STEPS``, the fail log, the LFSR and the loop stack clear. With the repair option the verdicts return to "not
-run" and ``RA_STATUS.valid`` clears. A search still running from the previous
-run is dropped.
+``RUN_CYCLES`` restarts at 0 and ``INST_FAIL`` clears. With the repair option
+the verdicts return to "not run" and ``RA_STATUS.valid`` clears. ``STEPS``,
+the fail log with ``LOG_COUNT``, ``LOG_TOTAL`` and ``LOG_OVERFLOW``, the LFSR
+and the loop stack clear within 3 cycles, and every ``FAIL_COUNT`` register
+clears with the run's first slot, within 16 cycles. A read served in between
+can still show the previous run's value. A search still running from the
+previous run is dropped.
 
 The scheduler splits the selected instances into groups (see `Scheduler`_),
 and each group runs the whole program in turn. A group starts like a run
@@ -1649,8 +1652,9 @@ sequencer:
      - Cycle
    * - Slot at each wrapper of the group
      - t + ``FABRIC_LAT`` (1 for up to 8 instances, 2 for up to 64)
-   * - Memory access on ``o_mem_*``
-     - t + ``FABRIC_LAT`` + 3
+   * - Memory access on ``o_mem_*``, so that the read data of every
+       wrapper returns in the same cycle
+     - t + ``FABRIC_LAT`` + 6 - ``read_lat``
    * - Fail flag and compare result at the wrapper output, for all
        wrappers whatever their read latency
      - t + ``FABRIC_LAT`` + 8
@@ -1752,48 +1756,121 @@ Redundancy analysis
 ===================
 
 Each instance has its own analysis. It takes the compare result of each read
-without stalling and works in memory port coordinates. A spare row replaces
-one ``{bank, row}``, and a spare column replaces one data bit across the
-instance.
+without stalling and keeps the lines promoted in the current pass and a fault
+store of cells. A cell is a pair of a row address ``{bank, row}`` and a data
+bit index, both in the wrapper's own coordinates. A spare row replaces one
+``{bank, row}``, and a spare column replaces one data bit across the instance
+whatever the column mux, so the column address of a read plays no part. Row
+addresses are compared on the instance's own bank and row bits, and failing
+bits at and above the instance's width are ignored.
 
-* A row whose distinct faulty columns exceed the spare columns still free
-  becomes must-repair, and so does a column whose distinct faulty rows exceed
-  the spare rows still free. A promoted line takes a spare and its cells leave
-  the fault store. The column rule is applied before a cell is stored.
-* Store overflow or exhausted spares make the instance unrepairable at once.
-  After the group ends, an exhaustive search over the remaining spares finds
-  a cover or declares the instance unrepairable.
-* At the start of each pass the analysis is seeded with the repair applied
-  to its instance. Seeded spares count as used. Seeded lines are kept apart
-  from lines promoted in the current pass. Any fail on a seeded line (a read
-  of a seeded row, or a failing bit in a seeded column) makes the instance
-  unrepairable, because the spare itself is faulty. Such a line is not
-  treated as covered and does not get a second spare of the same kind.
-* The result is a verdict and a merged repair word (seeded spares plus new
-  ones). ``RA_STATUS.valid`` rises when all selected instances have their
-  verdict. Until then the verdict of an instance still searching reads "not
-  run" and its repair word reads 0.
+R and C below are the instance's spare rows and spare columns. The fault
+store holds 2 x R x C cells. An instance with R = 0 or C = 0 has no store and
+needs none, because every fail then promotes a line or ends the analysis.
+
+Seed
+----
+
+At the start of each pass (``i_pass_start``) the analysis drops its state and
+any search still running and takes the applied repair word as its seeded
+word, with the fields of spares the instance does not have cleared. Seeded
+spares that are enabled count as used and keep their indices. The free rows
+and free columns are the instance's spares that are not enabled in the
+seeded word. A compare result in the cycle of the pass start is dropped.
+
+Must-repair per read
+--------------------
+
+Reads with at least one failing bit are taken one at a time in arrival order,
+each against the state the previous read left. For a read of row address a
+with failing bits F, the first of these steps that applies is performed:
+
+1. The instance is unrepairable already. The read is ignored.
+2. a is a seeded row, or F holds a seeded column. The instance becomes
+   unrepairable, because the spare itself is faulty. A seeded line is never
+   treated as covered and never gets a second spare.
+3. a is a row promoted in this pass. The read is covered.
+4. F' is F without the columns promoted in this pass. If F' is empty the read
+   is covered.
+5. F' holds more bits than the free columns. Row a is promoted at once.
+6. Otherwise the bits of F' are taken as cells (a, b), lowest bit first:
+
+   a. Column rule. If the distinct rows of the store cells in column b,
+      together with a, outnumber the free rows, column b is promoted.
+   b. Row rule. If the distinct columns of the store cells in row a, together
+      with b, outnumber the free columns, row a is promoted and the remaining
+      bits of the read are covered.
+   c. Otherwise the cell is stored unless the store holds it already. A cell
+      that finds the store full makes the instance unrepairable.
+
+A promoted line takes the lowest free spare index of its kind, and its cells
+leave the store. A promotion that finds no free spare of its kind makes the
+instance unrepairable. The rules are checked only for the row and the columns
+of the read in hand. A stored line that exceeds the free spares only after a
+later promotion is left to the search.
+
+Search
+------
+
+After ``i_seal`` and after every result up to and including the seal cycle
+has been taken, the remaining store is searched sequentially. With fr free
+rows and fc free columns left, the search tries the sets S of columns that
+occur in the store with at most fc members. Sets are ordered by size, then by
+their lower column, then by their higher column, so the empty set comes
+first. The first set for which the store cells outside S lie on at most fr
+distinct rows is the cover. Its columns take free column spares in ascending
+bit order and those rows take free row spares in ascending ``{bank, row}``
+order, each at the lowest free index. If no set qualifies, the instance is
+unrepairable. An empty store is covered by the empty set.
+
+Every promotion is forced, and the store cannot overflow while a cover
+exists. The verdict is therefore repairable exactly when no fail lies on a
+seeded line and the free spares can cover every fail of the pass.
+
+Results
+-------
 
 .. list-table:: Verdicts
    :header-rows: 1
 
    * - Code
      - Verdict
-     - Meaning
+     - Condition
+     - Repair word
    * - 0
      - clean
-     - No failing compare in the pass. The repair word equals the seeded word.
+     - No read of the pass failed.
+     - The seeded word
    * - 1
      - repairable
-     - All fails are covered. The repair word is the merged word.
+     - Every fail is covered.
+     - The seeded word plus each spare promoted or chosen by the search in
+       this pass, enabled, with its row address or bit index
    * - 2
      - unrepairable
-     - No cover exists with the instance's spares, or a seeded spare failed
+     - No cover exists with the free spares, or a seeded spare failed.
+     - The seeded word
    * - 3
      - not run
      - Not selected, not yet analyzed, or no retest pass
+     - 0
 
 An instance without spares is unrepairable on its first fail.
+
+``o_valid`` rises at most 8 + 2E + E(E + 1)/2 cycles after the ``i_seal``
+cycle, where E = 2 x R x C is the store size (176 cycles for four spare rows
+and two spare columns). ``o_busy`` is high from the cycle after ``i_seal``
+until ``o_valid`` rises. The verdict and the word are held until the next
+pass start, and while ``o_valid`` is low the verdict reads "not run" and the
+word reads 0. An instance that saw no ``i_seal`` since its pass start keeps
+``o_valid`` low. Seals after the first and compare results after the seal
+are ignored until the next pass start.
+
+``RA_STATUS.valid`` rises when all selected instances have their verdict.
+Until then the verdict of an instance still searching reads "not run" and its
+repair word reads 0. A run with ``INST_SEL`` = 0 (error 6) raises it at once
+with every verdict "not run", and a ROM run leaves it at 0. Verdict fields of
+instances at or above ``NUM_INST`` read 3.
 
 Repair words
 ------------
@@ -1810,9 +1887,13 @@ the latest pass, [6:4] the instance's spare rows and [9:8] its spare columns.
 Repair chain and retest
 =======================
 
-The chain links one 94-bit segment per wrapper in instance order. Commands are
-written to ``CHAIN_CTRL``, one bit at a time, and are refused while a run is
-busy, the fuse controller is busy or the chain is busy.
+The chain links one 94-bit segment per wrapper in instance order. The
+segments sit in the chain controller, and UPDATE copies all of them into the
+wrappers' applied repair registers at once. Commands are written to
+``CHAIN_CTRL``, one bit at a time, and are refused while a run is busy, the
+fuse controller is busy or the chain is busy. A write with more than one of
+bits 3:0 set is refused, and a write with none of them set is accepted and
+does nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1831,12 +1912,63 @@ busy, the fuse controller is busy or the chain is busy.
        the window.
    * - UPDATE
      - Applies all segments to their wrappers' repair registers in one
-       cycle. ``o_mem_repair`` changes in that cycle for all instances.
+       cycle. ``o_mem_repair`` changes for all instances together, two cycles
+       after the write is accepted.
 
 SHIFT and REPLACE take at most ``NUM_INST`` x 94 + 8 cycles. CAPTURE and
 UPDATE are done within 4 cycles. Segments are cleared by core reset. The
 applied repair registers change only at UPDATE, which the fuse load also
 uses, and are cleared only by ``i_por_n``.
+
+The chain rotates one bit per cycle, segment 0 and bit 0 first.
+``CHAIN_STATUS.busy`` rises in the cycle after a command is accepted. It stays
+high for ``NUM_INST`` x 94 cycles for SHIFT and REPLACE, and for one cycle for
+CAPTURE and UPDATE, in which the segments are loaded or applied.
+
+* SHIFT writes the whole window in one cycle, once the addressed segment has
+  passed the controller. A read of the window during a SHIFT therefore
+  returns either the old or the new window. REPLACE leaves the window as it
+  is.
+* Writes to ``CHAIN_INST`` and ``CHAIN_WORD0`` to ``CHAIN_WORD2`` are refused
+  while SHIFT or REPLACE runs. No run can be busy at that time.
+* With ``CHAIN_INST`` at or above ``NUM_INST``, SHIFT and REPLACE rotate the
+  chain and change neither the window nor any segment.
+
+.. list-table:: ``CHAIN_STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Meaning
+   * - 0
+     - ``busy``
+     - A command, or the capture and update of a retest run, is in progress.
+   * - 1
+     - ``window``
+     - The window equals the segment of ``CHAIN_INST``. Set when a SHIFT or
+       REPLACE with ``CHAIN_INST`` below ``NUM_INST`` ends. Cleared when SHIFT
+       or REPLACE starts, when ``CHAIN_INST`` or the window is written, and
+       when segments are loaded by CAPTURE or by the fuse controller.
+   * - 2
+     - ``captured``
+     - Set by CAPTURE, including the one of a retest run. Cleared by every
+       UPDATE, including those of a retest run and of a fuse load.
+
+Fuse controller access
+----------------------
+
+The fuse controller loads segments directly, without a rotation. It clears
+all of them or writes one per cycle, and applies them with an update of its
+own that acts like UPDATE. An update applies the segments as they stand in
+its cycle, so the last segment write must come at least one cycle earlier.
+
+For PROGRAM the chain controller tells the fuse controller which instances
+qualify and returns the latest merged word of the instance that the fuse
+controller selects. That word is registered. It belongs to the instance
+selected in the previous cycle.
+
+Retest
+------
 
 A START with ``MODE.retest`` = 1 runs the program (test pass), waits for the
 analysis, performs CAPTURE and UPDATE, and runs the same program again on the
@@ -1846,6 +1978,28 @@ pass verdicts go to ``RA_VERDICT``, the retest pass verdicts to
 ``INST_FAIL``, ``FAIL_COUNT``, the log and ``STATUS.fail`` describe the
 retest pass. ``done`` rises after the retest pass, and ``RA_STATUS.valid``
 refers to the retest analysis.
+
+Between the passes ``STATUS.busy`` stays 1 and the hand-over runs in these
+steps:
+
+1. After the test pass has drained, the run waits until ``RA_STATUS.valid``
+   rises for the test analysis.
+2. In the next cycle the segments are loaded as by CAPTURE.
+3. In the cycle after that they are applied as by UPDATE.
+4. The retest pass then starts. ``RETEST_VERDICT`` reads "not run",
+   ``RA_STATUS.valid`` clears and ``RA_STATUS[2]`` is set.
+
+``CHAIN_STATUS.busy`` is 1 from step 2 until the retest pass starts, and
+``CHAIN_STATUS.captured`` is 0 again afterwards. ``RA_STATUS[2]`` is cleared
+at START, so a retest run that ends before its retest pass leaves it at 0.
+
+An ABORT ends the wait. From the cycle in which the ABORT write is accepted
+nothing more is loaded or applied, and the retest pass does not start. A
+capture already made stays in the segments with ``CHAIN_STATUS.captured``
+set, and an update already made stays applied. The run ends with
+``aborted`` = 1, ``RA_VERDICT`` keeps the test pass verdicts and
+``RETEST_VERDICT`` reads "not run". A core reset in the wait ends the run as
+described in `Resets in mid-operation`_.
 
 Fuses
 =====
@@ -1864,6 +2018,11 @@ read 0 when blank, and a programmed bit reads 1.
   pulse.
 * ``o_fuse_sense`` and ``o_fuse_pgm`` are never high together, and both are
   low for at least one cycle between operations.
+
+Each operation takes its length from ``FUSE_SENSE`` or ``FUSE_PULSE`` as it
+starts, so a write to them while busy takes effect from the next operation.
+The outputs are gated with core reset, so a pulse in progress drops in the
+cycle in which the reset arrives and the port stays at 0 until it ends.
 
 Word code
 ---------
@@ -1917,11 +2076,15 @@ followed by blank words. A segment is:
    * - L - 1
      - Commit word 0xF3CF3CF3
 
-L is 4 x records + 3, at least 7. The CRC is CRC-32C as used by iSCSI
-(polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF, final XOR
-0xFFFFFFFF), fed each data word as four bytes, bits 7:0 first. It gives
-0xE3069283 for the ASCII string "123456789". An error confined to one word is
-then a burst of at most 32 bits, which the CRC always detects.
+L is 4 x records + 3, at least 7. The load takes all 32 data bits of record
+word 0 as the instance number, so a set bit above bit 4 fails the instance
+check. Bits 31:30 of record word 3 are written 0 and ignored.
+
+The CRC is CRC-32C as used by iSCSI (polynomial 0x1EDC6F41, reflected,
+initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), fed each data word as four
+bytes, bits 7:0 first. It gives 0xE3069283 for the ASCII string "123456789".
+An error confined to one word is then a burst of at most 32 bits, which the
+CRC always detects.
 
 Example: one record for instance 3 with spare column 0 on bit 5 gives the raw
 words 0x56C5B00007, 0x0C00000003, 0x0000000000, 0x0000000000, 0x4F00105000,
@@ -1930,8 +2093,9 @@ words 0x56C5B00007, 0x0C00000003, 0x0000000000, 0x0000000000, 0x4F00105000,
 Load
 ----
 
-A load reads the whole array and walks it from word 0. At each header
-position p:
+A load walks the array from word 0 and reads each word at most once. The
+commit position of a segment is read right after its header, and the walk
+stops at the first failed check. At each header position p:
 
 1. A blank word ends the image at p. All words from p to 255 must be blank.
 2. A void word is skipped as one word.
@@ -1956,6 +2120,16 @@ the last record of an instance wins, and instances without a record get the
 zero word. The words go through the chain, and the applied repair changes
 for all instances in one cycle at the end of the load.
 
+We clear the chain segments at the start of every attempt and stage each
+record as it is read. Only a good image ends with an UPDATE. A blank image
+applies nothing, so the applied repair stays as it was. After a corrupt last
+attempt the segments are cleared again, so a later chain UPDATE cannot apply a
+staged record.
+
+Each word read keeps the controller busy for S + 3 cycles, where S is
+``FUSE_SENSE``, or 1 when it is 0. An attempt therefore takes at most
+256 x (S + 3) + 4 cycles, which is 2,820 cycles at the reset values.
+
 Power-on load
 ~~~~~~~~~~~~~
 
@@ -1967,46 +2141,86 @@ resets. ``o_repair_valid`` rises at the end of a load whose image is blank or
 good, and after any UPDATE. It stays low after a corrupt power-on load and is
 cleared only by ``i_por_n``.
 
+The power-on load starts with the reset values of the fuse registers,
+because core reset has just set them. It sets ``IRQ_STATUS.fuse`` when it
+ends but leaves ``FUSE_STATUS.result`` unchanged.
+
 Programming
 -----------
 
-PROGRAM appends one segment. It scans the image first and writes nothing if
-the image is corrupt. The segment holds one record, in instance order, for
-every instance whose test pass or retest pass verdict of the last run is
+PROGRAM appends one segment. The segment holds one record, in instance order,
+for every instance whose test pass or retest pass verdict of the last run is
 repairable and neither verdict is unrepairable. The record holds the latest
 merged repair word. A repair applied with UPDATE but not found by an analysis
-of the last run is not programmed.
+of the last run is not programmed. The command runs these steps and stops at
+the first one that gives a result:
 
-* If no instance qualifies, nothing is written and the result is "nothing to
-  do". If the segment does not fit between the image end and word 255,
-  nothing is written and the result is "no room".
-* Words are written in address order, header first and commit last. Only
-  target bits that read 0 are pulsed.
-* If the word at the append position has a set bit outside the header value,
-  it is first burnt to all ones (void) and the segment starts one word later.
-* After its pulses each word is read back. It passes when it decodes to its
-  target data with every target bit set. Bits still at 0 are pulsed again up
-  to ``FUSE_RETRY[11:8]`` more times, and only while no set bit lies outside
-  the target, apart from one stray bit that the blank word already had. A word
-  that still fails ends the command with verify failed, and the commit word is
-  not written.
-* A word that is not blank at the start is never written, except by the void
-  rule above.
+1. The image is scanned like a load, with the same retries, but nothing is
+   staged or applied. A corrupt image gives "image corrupt".
+2. If no instance qualifies, the result is "nothing to do".
+3. The segment is placed at the image end. If the word there has a set bit
+   outside the header codeword, that word is voided first and the segment
+   starts one word later. If the segment, with that shift, would run past
+   word 255, the result is "no room". A word there that no longer reads
+   blank gives "verify failed". Nothing is written in any of these cases.
+4. The words are written in address order, header first and commit last.
 
-RECOVER burns a partial header to all ones. A partial header is a header
-position that is neither blank, void nor a valid header and is followed only
-by blank words. The loader then skips it as one void word and the next PROGRAM
-appends after it. In any other corrupt image RECOVER writes nothing.
+Each word is read before its pulses, and a word that is not blank then ends
+the command with "verify failed" without a pulse. Only target bits that read
+0 are pulsed, lowest bit first. After its pulses each word is read back. It
+passes when it decodes to its target data with every target bit set. Bits
+still at 0 are pulsed again up to ``FUSE_RETRY[11:8]`` more times, and only
+while no set bit lies outside the target, apart from one stray bit that the
+blank word already had. A word that still fails ends the command with
+"verify failed", and the commit word is not written, so the next load skips
+the segment as interrupted.
 
-READ reads word ``FUSE_ADDR`` once into ``FUSE_RDATA`` and ``FUSE_RCHECK``.
-LOAD performs a load as at power-on.
+A word is voided by pulsing every bit that reads 0. Bits still at 0 are pulsed
+again up to ``FUSE_RETRY[11:8]`` more times until the word reads all ones. If
+bits remain at 0, the void passes as long as the word reads void.
+
+A word that is not blank at the start is never written, except by a void or
+by RECOVER below.
+
+Recovery and raw reads
+~~~~~~~~~~~~~~~~~~~~~~
+
+RECOVER repairs what a reset in mid-programming can leave at the end of the
+image. It scans the image like PROGRAM. A blank or good image gives "nothing
+to do". It repairs two kinds of partial word, each only when blank words alone
+follow it:
+
+* A partial header is a header position that fails the checks of step 3 of
+  the load. RECOVER voids it, the loader then skips it as one void word, and
+  the next PROGRAM appends after it.
+* A partial commit word is the commit position of a segment whose other words
+  pass step 5. It is neither blank nor decodes to 0xF3CF3CF3, and it has at
+  most one set bit outside the commit codeword 0x05F3CF3CF3. RECOVER pulses
+  its missing bits with the read-back rule of PROGRAM, so the next load
+  applies the segment.
+
+A load reports both cases as corrupt. In any other corrupt image RECOVER
+writes nothing and the result is "image corrupt".
+
+READ reads word ``FUSE_ADDR`` once. ``FUSE_RDATA`` takes its raw data bits
+and ``FUSE_RCHECK`` its raw check bits with the flags of the decoder. A
+syndrome equal to one column sets "one bit corrected", any other nonzero
+syndrome sets "uncorrectable", and the blank and void flags give the word
+classes. LOAD performs a load as at power-on, with the current register
+values.
 
 Fuse commands and status
 ------------------------
 
 Commands are refused while a run or a chain operation is busy or the fuse
 controller is busy. PROGRAM is also refused while ``RA_STATUS.valid`` is 0.
-``IRQ_STATUS.fuse`` is set when a command or a power-on load ends.
+A write to ``FUSE_CMD`` with more than one of bits 3:0 set is refused. Bits
+31:4 are ignored, and a write of 0 does nothing and is not refused. The
+timing, retry and address registers can be written while busy.
+
+``FUSE_STATUS.busy`` (and ``STATUS.fuse_busy``) rises in the cycle after a
+command is accepted and is high whenever the load-pending flag is set. It
+falls in the cycle in which ``IRQ_STATUS.fuse`` is set.
 
 .. list-table:: ``FUSE_STATUS``
    :header-rows: 1
@@ -2037,29 +2251,109 @@ controller is busy. PROGRAM is also refused while ``RA_STATUS.valid`` is 0.
      - The last load skipped at least one void word
    * - 11:8
      - ``attempts``
-     - Attempts of the last load
+     - Attempts of the last load, saturating at 15
    * - 14:12
      - ``result``
      - Result of the last command: 0 none, 1 ok, 2 nothing to do, 3 no room,
        4 verify failed, 5 image corrupt
 
+.. list-table:: Results of each command
+   :header-rows: 1
+
+   * - Command
+     - Results
+   * - LOAD
+     - ok (image blank or good), image corrupt
+   * - PROGRAM
+     - ok, image corrupt, nothing to do, no room, verify failed
+   * - RECOVER
+     - ok, nothing to do (image blank or good), image corrupt, verify failed
+   * - READ
+     - ok
+
 Bits 2 to 11 and ``FUSE_IMAGE`` are cleared only by ``i_por_n`` and are
 rewritten by each load. ``FUSE_IMAGE`` is also rewritten by the scan of
 PROGRAM and RECOVER. The image end is the first blank header position, or 256.
+After a corrupt scan it holds the header position at which the walk stopped,
+and both counts read 0. The result field is cleared by core reset.
 
 ROM test
 ========
 
 A START with ``MODE.src`` = 3 sweeps each ROM selected in ``ROM_SEL`` in
 parallel, reading addresses 0 to depth - 1 upwards, one per cycle, with
-``o_rom_test_mode`` high. ``INST_SEL`` and ``MODE.retest`` are not used, and
-an empty ``ROM_SEL`` ends the run with error 6. Each read word d, with the
-bits at or above the ROM width taken as 0, is folded into 32 bits,
-f = XOR of ``d[32k+31:32k]`` for k = 0 to 4.
+``o_rom_test_mode`` high. ``INST_SEL`` and ``MODE.retest`` are not used, the
+SRAM instances stay functional, and an empty ``ROM_SEL`` ends the run with
+error 6. Each read word d, with the bits at or above the ROM width taken as 0,
+is folded into 32 bits, f = XOR of ``d[32k+31:32k]`` for k = 0 to 4.
 The MISR starts at 0xFFFFFFFF and steps by
 ``m = ((m << 1) ^ (m[31] ? MISR_POLY : 0)) ^ f``. At the end ``ROM_SIG[r]`` is
 compared with ``ROM_EXP[r]``, ``ROM_STATUS`` is updated, and ``STATUS.fail``
 is set if any swept ROM differs.
+
+Sweep timing
+------------
+
+The sweep is as long as the deepest selected ROM. A shallower ROM reads its
+own words in the first cycles of the sweep and then stays idle, still in test
+mode, until the run ends. With ``o_busy`` rising in cycle S and ``o_done`` in
+cycle D:
+
+* ``o_rom_test_mode`` of each selected ROM rises in cycle S + 2 and falls in
+  cycle D + 1. Unselected ROMs stay functional.
+* Address a of every selected ROM is read in cycle S + ``FABRIC_LAT`` + 4 + a.
+  The address bits at or above the ROM's own address width are 0.
+* ``RUN_CYCLES`` = D - S = the deepest selected depth + ``FABRIC_LAT`` + 14,
+  which is 1,039 for the ROM of the default build.
+
+ROM results
+-----------
+
+A ROM is swept when its read of address depth - 1 was presented on its port
+during the run. ``ROM_STATUS`` reads 0 while any run is busy. ``ROM_SIG``
+keeps its old values until the run ends, and then only the swept ROMs take
+their new signature. Both change in the cycle in which ``STATUS.done`` rises,
+so a read that sees ``done`` = 1 sees the new values. Runs with another
+``MODE.src`` leave all ROM registers unchanged.
+
+.. list-table:: ROM registers after a ROM run
+   :header-rows: 1
+
+   * - The run
+     - ``ROM_STATUS``
+     - ``ROM_SIG[r]``
+     - ``STATUS.fail``
+   * - Ends normally
+     - Swept bit of each selected ROM set, differ bit set where ``ROM_SIG``
+       differs from ``ROM_EXP``
+     - Signature of each selected ROM
+     - Any differ bit set
+   * - Ends by ABORT
+     - As above, for the ROMs swept before the ABORT stopped issue
+     - Signature of the swept ROMs, old value for the others
+     - Any differ bit set
+   * - Ends with error 6
+     - 0
+     - Unchanged
+     - 0
+   * - Is cut by a core reset
+     - Reset value 0
+     - Reset value 0
+     - Reset value 0
+
+An ABORT stops issue at once and lets the reads in flight finish, so a ROM
+whose last word was already read still counts as swept. ``o_rom_test_mode``
+falls in the cycle after ``o_done`` rises, as at a normal end. A core reset
+drops ``o_rom_test_mode`` at the first ``i_clk`` edge in reset and returns
+``MISR_POLY``, ``ROM_SEL`` and ``ROM_EXP`` to their reset values as well.
+
+ROM register access
+-------------------
+
+``MISR_POLY``, ``ROM_SEL`` and every ``ROM_EXP`` address are run-changing, so
+a write to them is refused while busy, including a write to a ``ROM_EXP``
+entry past the build's ROM count. ``ROM_SEL`` bits at or above ``NUM_ROM``
+read 0 and ignore writes.
 
 Interrupts and status outputs
 =============================
@@ -2137,7 +2431,8 @@ Resets in mid-operation
   unknown to the test. Applied repair is kept.
 * **Core reset during fuse programming.** The pulse in progress ends at once.
   The segment has no commit word, so the next load skips it. A header left
-  partial needs RECOVER before the next PROGRAM.
+  partial needs RECOVER before the next PROGRAM. A commit word left partial
+  also needs RECOVER, which completes the segment.
 * **Core reset during a chain operation.** Segments are lost, and the applied
   repair is unchanged because only UPDATE writes it.
 * **Core reset or ``i_por_n`` during a power-on load.** The load restarts once

@@ -3,8 +3,8 @@ Verification
 ============
 
 We verify the block at two levels. The hardest units (TAP with its bridge,
-sequencer, memory wrapper) and the small control units (register file,
-scheduler, fabric) have SystemVerilog testbenches of their own, run in
+sequencer, memory wrapper, redundancy analysis) and the small control units
+(register file, scheduler, fabric) have testbenches of their own, run in
 Verilator with assertions on. The whole block runs in a C++ Verilator harness
 with bus-functional models and behavioral memories, against a transaction-level
 reference model. Expected values come from the testbenches' own computations
@@ -28,11 +28,20 @@ each other. It contains:
   least 8 TCK between an Update-DR that launches a request and the capture
   that reads it, polling with ``valid`` = 0 while ``pending`` is set);
 * an APB4 master that waits for PREADY and reports PSLVERR;
-* a fuse macro model with word read and bit programming, programmable sense
-  and pulse times, for the fuse controller once it is present;
+* a fuse macro model with word read and bit programming at the programmed
+  sense and pulse widths, weak bits that need more than one pulse, stray set
+  bits, power cuts after any pulse, and counters for every violation of the
+  port timing rules (sense and program together, address or bit changing
+  during an operation, short pulses, no idle cycle between operations);
 * a remote_bitbang server on 127.0.0.1 with bounded run time, used by the
   OpenOCD test;
-* one behavioral memory per SRAM port and a ROM model.
+* one behavioral memory per SRAM port and a ROM model with full-width data
+  and injectable faults (flipped bit, stuck data bit, decoder alias).
+
+``Harness::reset_all`` waits for the power-on repair load to end, because
+START is refused while it runs. Assertions can fire in the first two cycles
+from random state, before the reset synchronizer output is known, so the
+suites that check assertions count them from the end of the first reset.
 
 Memory models
 -------------
@@ -56,8 +65,17 @@ objects. It follows the specification slot by slot: element length from the
 group, per-instance address sequences, backgrounds through the scramble
 tables, hammer writes, loops, LFSR, pauses, errors and step budget, and the
 scheduler's groups. It predicts every instance's FAIL_COUNT, INST_FAIL, the
-error code and STEPS. Cycle counts are not predicted; they are measured
-against the targets.
+error code and STEPS, and the ordered fail list of a run (instance, address,
+failing bits, tag and background in slot order, then instance order) with the
+log registers in count and stop mode. Cycle counts are not predicted; they are
+measured against the targets.
+
+``dv/model/cmb_ra_model.cpp`` holds an exhaustive repairability check written
+from first principles and a model of the specified analysis that predicts the
+verdict and the repair word. ``dv/model/cmb_fuse_image.cpp`` is an
+independent Hsiao (39,32) codec, CRC-32C, image builder and load model,
+checked against the worked example and the CRC check value of the
+specification.
 
 Suites
 ======
@@ -180,25 +198,81 @@ Top-level tests
    * - openocd
      - OpenOCD over remote_bitbang reads IDCODE and the ID register
 
-Planned tests
-=============
+Suites of the option units
+==========================
 
-These belong to units that are not built yet. Their rules are settled in the
-specification.
+.. list-table::
+   :header-rows: 1
 
-* Fail capture: the tests T1 to T9 of ``hold_protocol.rst``, replay
-  equivalence of stop and resume against a straight run on random fault maps,
-  and the count-mode case of review row DR-4.
-* Redundancy analysis: the review cases DR-5 and DR-6, a defective spare found
-  by the retest (SR-2), and the target of at least 98 % of exhaustively
-  repairable maps repaired on 2,000 random maps per spare configuration with
-  no unrepairable map declared repaired, against an independent exhaustive
-  search.
-* Repair chain: applied repair equals the analyzed one, core reset with
-  functional traffic on repaired rows (DR-8).
-* Fuse controller: one flipped bit per word reads back exactly, two to four
-  flipped bits per word are flagged, all-zero and all-one arrays, interrupted
-  programming at every word (DR-9, SR-3), a corrupted header length (DR-10,
-  SR-4), a core reset during the power-on load and every order of the two
-  resets (SR-1).
-* ROM test: signature against an independent MISR computation.
+   * - suite
+     - contents
+     - builds
+   * - unit-ra
+     - every spare configuration (rows 0 to 4 by columns 0 to 2) side by side
+       on four shapes, 2,000 random fault maps each against the exhaustive
+       check and the analysis model (repair target, no false repair, legal
+       words covering every cell), review cases DR-5 and DR-6, faulty seeded
+       row and column, garbage, a fault at the last word on a down count,
+       pass start and reset in mid-search, the search time bound
+     - unit
+   * - test-diag-model
+     - the fail-list model against hand-worked runs
+     - none
+   * - test-diag, test-diag-max
+     - the hold protocol tests T1 to T9, DR-3, DR-4, abort while stopped and
+       with records in flight, core, power-on and TAP reset while stopped,
+       RESUME when not stopped, an access right after each reset, the March C-
+       targets with fails, the slot alignment of members of different read
+       latency
+     - default, max
+   * - test-diag-replay-a, test-diag-replay-b
+     - 200 random fault maps, each run straight in count mode and again in
+       stop mode with a random stop count, the log read out at every stop over
+       TAP or APB; the concatenated records equal the model's fail list, the
+       straight run logs the first 16 and counts the rest, the sum of
+       FAIL_COUNT equals LOG_TOTAL plus LOG_OVERFLOW, and RUN_CYCLES less the
+       stopped time equals the straight run's (50 more maps in test-diag-max)
+     - default
+   * - test-diag-garbage, test-diag-lean
+     - garbage memories on three instances in stop mode with one record per
+       stop and in count mode with saturation, one log record read by OpenOCD
+       over remote_bitbang; the unmapped log registers of the lean build
+     - default, lean
+   * - test-repair-ra, test-repair-builtin
+     - random fault maps on memories with spares; verdicts, repair words,
+       INST_FAIL and FAIL_COUNT against the models, read over TAP and APB,
+       RA_STATUS.valid after done without delaying it, START during a search
+     - default
+   * - test-repair-chain, test-repair-retest, test-repair-reset
+     - CAPTURE, SHIFT, REPLACE and UPDATE with their refusals and cycle limits,
+       core and TAP reset during a shift; retest runs with the applied repair
+       equal to the analyzed one, a faulty spare found by the retest (SR-2),
+       garbage memory; each reset alone with functional traffic on repaired
+       rows (DR-8)
+     - default
+   * - test-fuse-image
+     - the independent codec and CRC against the specification's example
+     - none
+   * - test-fuse-load
+     - the fuse target on images of one to eight segments (one flip per word
+       applied exactly, two to four flips in a word or spread over words
+       flagged and not applied, counts printed), the header cases of DR-10 and
+       SR-4, all-zero and all-one arrays, retries, READ, the power-on load with
+       both resets (SR-1), IRQ_STATUS.fuse
+     - default
+   * - test-fuse-program, test-fuse-cut
+     - wafer sort and final test programming with the merged repair applied at
+       power-on, weak and stray bits, no room, nothing to do, the void rule;
+       a power cut or core reset after every pulse of a PROGRAM, then load,
+       RECOVER and a later PROGRAM (DR-9, SR-3)
+     - default
+   * - test-rom, test-rom-max
+     - signatures against the test's own fold and MISR, a flipped bit, stuck
+       bits and a decoder alias, four ROMs in one run, error 6, abort and
+       resets in mid-sweep, functional reads around a run
+     - default, max
+   * - test-option-no-repair, -no-diag, -no-rom, -no-apb
+     - the default build with one option left out by parameter: March C- with
+       faults against the model and every register and port of the absent
+       option as the specification's option table says
+     - default variants

@@ -269,9 +269,10 @@ def run_one(row, timeout):
         handle.write(output)
     if re.search(r"^BUILD FAILED", output, re.M):
         return "broken", f"FAIL mutant_{row['id']} build error, not a kill"
-    if re.search(r"^[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
+    # Suites run through the top Makefile prefix their count line with the suite name.
+    if re.search(r"^(\S+: )?[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
         return "killed", f"PASS mutant_{row['id']} killed by {row['test']}"
-    if re.search(r"^[0-9]+ passed, 0 failed", output, re.M):
+    if re.search(r"^(\S+: )?[0-9]+ passed, 0 failed", output, re.M):
         return "survived", f"FAIL mutant_{row['id']} survived {row['test']}: {row['file']}:{row['line']}"
     return "broken", f"FAIL mutant_{row['id']} test printed no count line"
 

@@ -1,6 +1,7 @@
 #include "cmb_ref_model.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <stdexcept>
 
 namespace cmb {
@@ -153,6 +154,91 @@ Bits background(const InstShape& shape, const Background& bg, uint32_t addr) {
   return data;
 }
 
+// FAIL LOG
+
+LogWords FailRecord::words() const {
+  LogWords w{};
+  w[0] = (col & 0xF) | ((row & 0xFFFF) << 4) | ((bank & 0x3) << 20) | ((inst & 0x1F) << 24) | (1u << 31);
+  w[1] = (iter & 0xFF) | ((op & 0x7) << 8) | ((pc & 0x3F) << 11) | ((bg.walk & 0xFF) << 17) |
+         ((bg.pattern & 0x7) << 25);
+  w[2] = bg.lfsr;
+  for (int k = 0; k < 5; k++) {
+    uint32_t value = 0;
+    for (int b = 0; b < 32 && 32 * k + b < 144; b++)
+      if (bits.get(32 * k + b)) value |= uint32_t(1) << b;
+    w[3 + k] = value;
+  }
+  return w;
+}
+
+FailRecord FailRecord::from_words(const LogWords& w) {
+  FailRecord r;
+  r.col = w[0] & 0xF;
+  r.row = (w[0] >> 4) & 0xFFFF;
+  r.bank = (w[0] >> 20) & 0x3;
+  r.inst = (w[0] >> 24) & 0x1F;
+  r.iter = w[1] & 0xFF;
+  r.op = (w[1] >> 8) & 0x7;
+  r.pc = (w[1] >> 11) & 0x3F;
+  r.bg.walk = (w[1] >> 17) & 0xFF;
+  r.bg.pattern = (w[1] >> 25) & 0x7;
+  r.bg.lfsr = w[2];
+  for (int k = 0; k < 5; k++)
+    for (int b = 0; b < 32 && 32 * k + b < 144; b++) r.bits.set(32 * k + b, (w[3 + k] >> b) & 1);
+  return r;
+}
+
+bool FailRecord::same_fields(const FailRecord& o) const { return words() == o.words(); }
+
+std::string FailRecord::text() const {
+  char buffer[160];
+  std::snprintf(buffer, sizeof buffer,
+                "inst %u bank %u row %u col %u pc %u op %u iter %u pat %u walk %u lfsr %08x bits ", inst, bank,
+                row, col, pc, op, iter, bg.pattern, bg.walk, bg.lfsr);
+  return buffer + bits.hex(144);
+}
+
+FailRecord make_record(const InstShape& shape, const FailEvent& event) {
+  FailRecord r;
+  r.inst = event.inst;
+  shape.unpack(event.addr, r.bank, r.row, r.col);
+  r.bits = event.bits;
+  r.pc = event.pc;
+  r.op = event.op;
+  r.iter = event.iter;
+  r.bg = event.bg;
+  r.slot = event.slot;
+  return r;
+}
+
+bool stop_mode(uint32_t mode) { return (mode >> 11) & 1; }
+uint32_t stop_records(uint32_t mode) { return ((mode >> 12) & 0xF) + 1; }
+
+LogPrediction predict_log(const std::vector<FailRecord>& fails, uint32_t mode) {
+  LogPrediction log;
+  const uint64_t total = fails.size();
+  if (stop_mode(mode)) {
+    const uint64_t n = stop_records(mode);
+    log.stops = static_cast<uint32_t>(total / n);
+    log.log_count = static_cast<uint32_t>(total % n);
+    log.log_total = static_cast<uint32_t>(std::min<uint64_t>(total, 0xFFFFFFFFu));
+    log.held.assign(fails.end() - log.log_count, fails.end());
+    return log;
+  }
+  log.log_count = static_cast<uint32_t>(std::min<uint64_t>(total, kLogRecords));
+  log.log_total = log.log_count;
+  log.log_overflow = static_cast<uint32_t>(std::min<uint64_t>(total - log.log_count, 0xFFFF));
+  log.held.assign(fails.begin(), fails.begin() + log.log_count);
+  return log;
+}
+
+std::vector<FailRecord> records_at_stop(const std::vector<FailRecord>& fails, uint32_t mode, uint32_t stop) {
+  const uint64_t n = stop_records(mode);
+  const uint64_t first = uint64_t(stop) * n;
+  if (!stop_mode(mode) || first + n > fails.size()) return {};
+  return std::vector<FailRecord>(fails.begin() + first, fails.begin() + first + n);
+}
+
 // SCHEDULER
 
 std::vector<uint32_t> RefModel::form_groups(const std::vector<InstShape>& shapes, uint32_t inst_sel,
@@ -235,7 +321,7 @@ struct GroupRun {
       if (!it->bg) continue;
       bg.pattern = it->pattern;
       bg.walk = it->walk;
-      iter = it->iter;
+      iter = it->iter & 0xFF;
       break;
     }
     return bg;
@@ -321,7 +407,9 @@ struct GroupRun {
               if (!bad.any()) continue;
               out.inst_fail |= uint32_t(1) << m.inst;
               if (out.fail_count[m.inst] < 0xFFFF) out.fail_count[m.inst]++;
-              if (on_fail) on_fail(FailEvent{m.inst, addr, bad, pc, j, iter, bg, out.slots});
+              const FailEvent event{m.inst, addr, bad, pc, j, iter, bg, out.slots};
+              out.fails.push_back(make_record(s, event));
+              if (on_fail) on_fail(event);
             }
           }
           out.slots++;
@@ -476,6 +564,7 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
   out.groups = form_groups(shapes_, sel, config.toggle_budget & 0xFFFF, &out.overweight);
   if (sel == 0) {
     out.err_code = kErrNoInstance;
+    out.log = predict_log(out.fails, config.mode);
     return out;
   }
 
@@ -516,6 +605,7 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
   }
   for (auto* m : mems)
     if (m->cycle() < clock) m->idle(clock - m->cycle());
+  out.log = predict_log(out.fails, config.mode);
   return out;
 }
 

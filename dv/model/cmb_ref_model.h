@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "cmb_mem_model.h"
@@ -88,6 +89,48 @@ struct FailEvent {
   uint64_t slot;  // slot number within the run
 };
 
+// FAIL LOG
+// A record holds the wrapper's own coordinates, the failing bits, the tag and the
+// background, in the word layout of LOG_REC.
+constexpr uint32_t kLogRecords = 16;
+constexpr uint32_t kLogRecordWords = 8;
+using LogWords = std::array<uint32_t, kLogRecordWords>;
+
+struct FailRecord {
+  uint32_t inst = 0;
+  uint32_t bank = 0;
+  uint32_t row = 0;
+  uint32_t col = 0;
+  Bits bits;
+  uint32_t pc = 0;
+  uint32_t op = 0;
+  uint32_t iter = 0;
+  Background bg;
+  uint64_t slot = 0;  // slot number within the run, not part of the record
+
+  LogWords words() const;  // valid bit set
+  static FailRecord from_words(const LogWords& words);
+  bool same_fields(const FailRecord& other) const;  // every logged field, slot ignored
+  std::string text() const;
+};
+
+FailRecord make_record(const InstShape& shape, const FailEvent& event);
+
+// Log registers at done when the host resumes every stop
+struct LogPrediction {
+  std::vector<FailRecord> held;  // records 0 to LOG_COUNT - 1
+  uint32_t log_count = 0;
+  uint32_t log_overflow = 0;
+  uint32_t log_total = 0;
+  uint32_t stops = 0;
+};
+
+bool stop_mode(uint32_t mode);
+uint32_t stop_records(uint32_t mode);  // N = stop_n + 1
+LogPrediction predict_log(const std::vector<FailRecord>& fails, uint32_t mode);
+// Records that the log holds at stop k, counted from 0
+std::vector<FailRecord> records_at_stop(const std::vector<FailRecord>& fails, uint32_t mode, uint32_t stop);
+
 struct RunOutcome {
   uint32_t inst_fail = 0;
   std::vector<uint32_t> fail_count;
@@ -97,6 +140,8 @@ struct RunOutcome {
   std::vector<uint32_t> groups;  // member masks in run order
   uint64_t slots = 0;            // slots issued, idle ones included
   uint64_t pause_cycles = 0;
+  std::vector<FailRecord> fails;  // every failing read, slot order then instance order
+  LogPrediction log;              // from MODE.stop_en and MODE.stop_n
 };
 
 class RefModel {

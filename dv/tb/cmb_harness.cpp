@@ -37,6 +37,10 @@ constexpr uint32_t kRegUcodeLo = 0x00B;
 constexpr uint32_t kRegUcodeHi = 0x00C;
 constexpr uint32_t kRegSteps = 0x011;
 constexpr uint32_t kRegFailCount = 0x020;
+constexpr uint32_t kRegLogRecords = 0x100;
+constexpr uint32_t kLogRecordWords = 8;
+constexpr uint32_t kCtrlResume = 1u << 2;
+constexpr uint32_t kStatusFuseBusy = 18;
 
 constexpr int kAddrW = 16;
 constexpr int kDataW = 144;
@@ -352,42 +356,129 @@ void ApbBfm::on_edge(bool pready, uint32_t prdata, bool pslverr, uint64_t cycle)
 
 // FUSE MACRO BFM
 
-void FuseBfm::on_edge(uint32_t addr, bool sense, bool pgm, uint32_t bit, uint64_t random) {
-  addr %= kWords;
+void FuseBfm::clear() {
+  array.fill(0);
+  weak.clear();
+  stray.clear();
+  read_errors.clear();
+  pulses = 0;
+  blown_bits = 0;
+  redundant_pulses = 0;
+  cut_pulses = 0;
+  cut_senses = 0;
+  sense_reads = 0;
+  violations = 0;
+  violation_log.clear();
+  read_log.clear();
+}
+
+void FuseBfm::violation(uint64_t cycle, const std::string& what) {
+  ++violations;
+  if (violation_log.size() < 20) {
+    violation_log.push_back("cycle " + std::to_string(cycle) + ": " + what);
+  }
+}
+
+void FuseBfm::pulse_done() {
+  ++pulses;
+  const BitRef target{pgm_addr_, pgm_bit_};
+  const uint64_t mask = uint64_t(1) << pgm_bit_;
+  if (array[pgm_addr_] & mask) {
+    ++redundant_pulses;
+  } else {
+    auto weak_bit = weak.find(target);
+    if (weak_bit != weak.end() && weak_bit->second > 1) {
+      --weak_bit->second;
+    } else {
+      if (weak_bit != weak.end()) weak.erase(weak_bit);
+      array[pgm_addr_] |= mask;
+      ++blown_bits;
+    }
+  }
+  const auto side = stray.find(target);
+  if (side != stray.end() && !((array[pgm_addr_] >> side->second) & 1u)) {
+    array[pgm_addr_] |= uint64_t(1) << side->second;
+    ++blown_bits;
+  }
+}
+
+void FuseBfm::on_edge(uint32_t addr, bool sense, bool pgm, uint32_t bit, bool reset_pin,
+                      uint64_t random, uint64_t cycle) {
+  random_ = random;
+  reset_history_ = ((reset_history_ << 1) | (reset_pin ? 1u : 0u)) & 0xF;
+  const bool cut = (reset_history_ >> 1) & 1u;  // the edge that ended the cycle seen had a reset
+  const uint32_t sense_width = std::max<uint32_t>(sense_cycles, 1);
+  const uint32_t pulse_width = std::max<uint32_t>(pulse_cycles, 1);
+
+  // Port rules
+  if ((sense || pgm) && (reset_history_ & 0xE)) {
+    violation(cycle, "sense or program pulse in core reset");
+  }
+  if (sense && pgm) violation(cycle, "sense and program together");
+  if ((sense && !sense_prev_ && pgm_prev_) || (pgm && !pgm_prev_ && sense_prev_)) {
+    violation(cycle, "no low cycle between operations");
+  }
 
   // Sense
-  if (sense && sense_count_ > 0 && addr == sense_addr_) {
-    ++sense_count_;
-  } else if (sense) {
-    sense_addr_ = addr;
-    sense_count_ = 1;
-  } else {
-    sense_count_ = 0;
-  }
-  if (sense && sense_count_ == sense_cycles) ++sense_reads;
-  const uint64_t word_mask = (uint64_t(1) << kBits) - 1;
-  rdata_ = (sense && sense_count_ >= sense_cycles) ? array[sense_addr_] : (random & word_mask);
-
-  // Program pulse, judged when it ends or moves
-  const bool same = pgm && pgm_prev_ && addr == pgm_addr_ && bit == pgm_bit_;
-  if (pgm_prev_ && !same) {
-    if (pgm_count_ >= pulse_cycles && pgm_bit_ < kBits) {
-      if (!((array[pgm_addr_] >> pgm_bit_) & 1u)) ++blown_bits;
-      array[pgm_addr_] |= uint64_t(1) << pgm_bit_;
+  if (sense) {
+    if (sense_prev_) {
+      if (addr != sense_addr_) violation(cycle, "address changed during sense");
+      sense_addr_ = addr;
+      ++sense_count_;
     } else {
-      ++short_pulses;
+      sense_addr_ = addr;
+      sense_count_ = 1;
     }
-    pgm_count_ = 0;
+    if (sense_count_ == sense_width && sense_addr_ < kWords) {
+      ++sense_reads;
+      if (log_reads) read_log.emplace_back(cycle, sense_addr_);
+      auto error = read_errors.find(sense_addr_);
+      if (error != read_errors.end() && error->second.reads > 0) --error->second.reads;
+    }
+  } else if (sense_prev_ && sense_count_ != sense_width) {
+    if (cut) ++cut_senses;
+    else violation(cycle, "sense strobe of " + std::to_string(sense_count_) + " cycles");
   }
+
+  // Program
   if (pgm) {
-    if (!same) {
+    if (bit >= static_cast<uint32_t>(kBits)) violation(cycle, "program bit " + std::to_string(bit));
+    if (pgm_prev_) {
+      if (addr != pgm_addr_ || bit != pgm_bit_) {
+        violation(cycle, "address or bit changed during pulse");
+      }
       pgm_addr_ = addr;
       pgm_bit_ = bit;
-      pgm_count_ = 0;
+      ++pgm_count_;
+    } else {
+      pgm_addr_ = addr;
+      pgm_bit_ = bit;
+      pgm_count_ = 1;
     }
-    ++pgm_count_;
+  } else if (pgm_prev_) {
+    const bool legal = pgm_addr_ < kWords && pgm_bit_ < static_cast<uint32_t>(kBits);
+    if (pgm_count_ == pulse_width && legal) {
+      pulse_done();
+    } else if (cut && pgm_count_ < pulse_width) {
+      ++cut_pulses;
+    } else {
+      violation(cycle, "program pulse of " + std::to_string(pgm_count_) + " cycles");
+    }
   }
+
+  sense_prev_ = sense;
   pgm_prev_ = pgm;
+}
+
+uint64_t FuseBfm::rdata(uint32_t addr, bool sense) const {
+  const uint64_t word_mask = (uint64_t(1) << kBits) - 1;
+  const uint32_t sense_width = std::max<uint32_t>(sense_cycles, 1);
+  const uint32_t nth = (sense_prev_ && addr == sense_addr_) ? sense_count_ + 1 : 1;
+  if (!sense || nth != sense_width || addr >= kWords) return random_ & word_mask;
+  uint64_t word = array[addr];
+  const auto error = read_errors.find(addr);
+  if (error != read_errors.end() && error->second.reads > 0) word ^= error->second.flip;
+  return word & word_mask;
 }
 
 // HARNESS
@@ -411,6 +502,7 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : seed_(seed), rng_(seed)
   ports_.resize(num_inst());
   fn_.resize(num_inst());
   rom_pipes_.resize(num_rom());
+  rom_faults.resize(num_rom());
   master = has_apb() ? Master::kApb : Master::kTap;
 
   dut_->i_clk = 0;
@@ -473,9 +565,44 @@ uint64_t Harness::random64() { return splitmix(rng_); }
 uint64_t Harness::assertion_errors() const { return context_->errorCount(); }
 
 uint32_t Harness::rom_word(int rom, uint32_t addr) const {
+  return static_cast<uint32_t>(rom_data(rom, addr).w[0]);
+}
+
+DataWord Harness::rom_data(int rom, uint32_t addr) const {
   uint64_t state = (uint64_t(rom) << 32) ^ addr ^ 0x5bd1e995ull;
-  return static_cast<uint32_t>(splitmix(state)) &
-         static_cast<uint32_t>(mask_of(static_cast<int>(roms_[rom].width)));
+  DataWord word;
+  for (uint64_t& part : word.w) part = splitmix(state);
+  return word & DataWord::ones(static_cast<int>(roms_.at(rom).width));
+}
+
+DataWord Harness::rom_read(int rom, uint32_t addr) const {
+  const std::vector<RomFault>& faults = rom_faults.at(rom);
+  const int width = static_cast<int>(roms_.at(rom).width);
+
+  // Decoder faults pick the word, data faults then act on it
+  uint32_t word_addr = addr;
+  for (const RomFault& fault : faults) {
+    if (fault.kind == RomFault::kAlias && fault.addr == addr) word_addr = fault.target;
+  }
+  DataWord word = rom_data(rom, word_addr);
+  for (const RomFault& fault : faults) {
+    switch (fault.kind) {
+      case RomFault::kFlip:
+        if (fault.addr == addr) word.flip(static_cast<int>(fault.bit));
+        break;
+      case RomFault::kStuck0: word.set(static_cast<int>(fault.bit), false); break;
+      case RomFault::kStuck1: word.set(static_cast<int>(fault.bit), true); break;
+      case RomFault::kHighBits: {
+        uint64_t state = ~uint64_t(addr) * 0x9E3779B97F4A7C15ull;
+        DataWord noise;
+        for (uint64_t& part : noise.w) part = splitmix(state);
+        word = word | (noise & DataWord::ones(kDataW) & ~DataWord::ones(width));
+        break;
+      }
+      default: break;
+    }
+  }
+  return word;
 }
 
 // CLOCK STEPPING
@@ -543,7 +670,7 @@ void Harness::drive_inputs() {
   dut_->i_pwdata = apb.pwdata;
   dut_->i_pstrb = apb.pstrb;
   dut_->i_pprot = apb.pprot;
-  dut_->i_fuse_rdata = fuse_.rdata();
+  dut_->i_fuse_rdata = fuse_.rdata(dut_->o_fuse_addr, dut_->o_fuse_sense);
 
   for (int i = 0; i < num_inst(); ++i) {
     const FnDrive& drive = fn_[i];
@@ -559,7 +686,7 @@ void Harness::drive_inputs() {
     set_field(dut_->i_fn_rom_addr, r * kAddrW, kAddrW, 0);
     Bits word;
     if (!rom_pipes_[r].empty() && rom_pipes_[r].front().first) {
-      word.w[0] = rom_word(r, rom_pipes_[r].front().second);
+      word = rom_read(r, rom_pipes_[r].front().second);
     }
     set_bits(dut_->i_rom_rdata, r * kDataW, kDataW, word);
   }
@@ -597,7 +724,8 @@ void Harness::clk_rise() {
     pipe.push_back(rom_reads[r]);
     while (pipe.size() > roms_[r].read_lat) pipe.pop_front();
   }
-  fuse_.on_edge(fuse_addr, fuse_sense, fuse_pgm, fuse_bit, random64());
+  fuse_.on_edge(fuse_addr, fuse_sense, fuse_pgm, fuse_bit, !dut_->i_rst_n || !dut_->i_por_n,
+                random64(), cycle_);
   apb_.on_edge(pready, prdata, pslverr, cycle_);
   for (auto& monitor : monitors_) monitor(*this);
 
@@ -664,6 +792,19 @@ void Harness::reset_all() {
   set_trst_n(true);
   clock(60);
   tap_.reset_tms();
+
+  wait_repair_load();
+}
+
+// The power-on repair load refuses START until it ends
+void Harness::wait_repair_load() {
+  if (!has_repair()) return;
+  const Master via = has_apb() ? Master::kApb : Master::kTap;
+  for (int poll = 0; poll < 400; ++poll) {
+    const RegResult status = reg(via, false, kRegStatus, 0);
+    if (status.ok() && !((status.rdata >> kStatusFuseBusy) & 1u)) return;
+    clock(100);
+  }
 }
 
 // PINS
@@ -734,6 +875,19 @@ RunResult Harness::collect() {
   return result;
 }
 
+std::array<uint32_t, 8> Harness::read_log_record(Master via, uint32_t record, uint32_t words,
+                                                 bool* error) {
+  std::array<uint32_t, 8> value{};
+  for (uint32_t w = 0; w < words && w < kLogRecordWords; ++w) {
+    const RegResult result = reg(via, false, kRegLogRecords + kLogRecordWords * record + w);
+    if (error && !result.ok()) *error = true;
+    value[w] = result.rdata;
+  }
+  return value;
+}
+
+RegResult Harness::resume(Master via) { return reg(via, true, kRegCtrl, kCtrlResume); }
+
 RunResult Harness::wait_done(uint64_t timeout_cycles, uint64_t start_cycle) {
   // STATUS.done is sticky, so give the accepted START a few cycles to clear it
   clock(4);
@@ -747,6 +901,12 @@ RunResult Harness::wait_done(uint64_t timeout_cycles, uint64_t start_cycle) {
 
 RunResult Harness::run(const RunSpec& spec) {
   const bool refused = start(spec);
+  if (refused) {
+    RunResult result;
+    result.start_refused = true;
+    result.timeout = true;
+    return result;
+  }
   const uint64_t start_cycle = cycle_;
   RunResult result = wait_done(spec.timeout_cycles, start_cycle);
   result.start_refused = refused;

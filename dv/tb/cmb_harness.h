@@ -4,8 +4,10 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "cmb_mem_model.h"
@@ -193,26 +195,47 @@ class ApbBfm {
 };
 
 // FUSE MACRO BFM
-// Word read: the word at o_fuse_addr appears on i_fuse_rdata once o_fuse_sense
-// has been high for sense_cycles consecutive cycles at a stable address, and
-// reads as a seeded random value before that. Bit program: a bit is blown when
-// o_fuse_pgm has been high for pulse_cycles consecutive cycles at a stable
-// address and bit index. Shorter pulses blow nothing and are counted.
+// Word read: the word at o_fuse_addr is driven in the cycle in which
+// o_fuse_sense is high for the sense_cycles-th time in a row at one address, and
+// a seeded random value in every other cycle. Bit program: a pulse of exactly
+// pulse_cycles at a stable address and bit blows the bit, or counts towards a
+// weak bit. Every breach of the port rules is counted in violations. A strobe
+// or pulse that a core reset cuts short blows nothing and is not a breach.
 class FuseBfm {
  public:
   static constexpr int kWords = 256;
   static constexpr int kBits = 39;
+  using BitRef = std::pair<uint32_t, uint32_t>;  // word, bit
 
-  uint32_t sense_cycles = 4;
-  uint32_t pulse_cycles = 20;
+  uint32_t sense_cycles = 8;  // FUSE_SENSE reset value, 0 acts as 1
+  uint32_t pulse_cycles = 450;  // FUSE_PULSE reset value, 0 acts as 1
   std::array<uint64_t, kWords> array{};  // bit i of word w programmed when 1
-  uint64_t short_pulses = 0;
-  uint64_t blown_bits = 0;
-  uint64_t sense_reads = 0;
 
-  void clear() { array.fill(0); }
-  void on_edge(uint32_t addr, bool sense, bool pgm, uint32_t bit, uint64_t random);
-  uint64_t rdata() const { return rdata_; }
+  // FAULTS
+  std::map<BitRef, uint32_t> weak;  // full pulses a bit needs
+  std::map<BitRef, uint32_t> stray;  // a full pulse on the key also blows this bit of the word
+  struct ReadError {
+    uint64_t flip = 0;  // XOR on the data read
+    uint32_t reads = 0;  // full strobes still affected
+  };
+  std::map<uint32_t, ReadError> read_errors;
+
+  // COUNTS
+  uint64_t pulses = 0;  // full pulses
+  uint64_t blown_bits = 0;
+  uint64_t redundant_pulses = 0;  // full pulses on a bit that was already set
+  uint64_t cut_pulses = 0;
+  uint64_t cut_senses = 0;
+  uint64_t sense_reads = 0;  // full strobes
+  uint64_t violations = 0;
+  std::vector<std::string> violation_log;  // the first few, with their cycle
+  bool log_reads = false;
+  std::vector<std::pair<uint64_t, uint32_t>> read_log;  // cycle and word of each full strobe
+
+  void clear();  // array, faults and counts
+  void on_edge(uint32_t addr, bool sense, bool pgm, uint32_t bit, bool reset_pin, uint64_t random,
+               uint64_t cycle);
+  uint64_t rdata(uint32_t addr, bool sense) const;  // drive value for the cycle after the edge
 
  private:
   uint32_t sense_addr_ = 0;
@@ -220,8 +243,12 @@ class FuseBfm {
   uint32_t pgm_addr_ = 0;
   uint32_t pgm_bit_ = 0;
   uint32_t pgm_count_ = 0;
+  bool sense_prev_ = false;
   bool pgm_prev_ = false;
-  uint64_t rdata_ = 0;
+  uint32_t reset_history_ = 0;  // bit k: a reset pin was low k edges ago
+  uint64_t random_ = 0;
+  void violation(uint64_t cycle, const std::string& what);
+  void pulse_done();
 };
 
 // ROM SHAPE
@@ -229,6 +256,18 @@ struct RomShape {
   uint32_t depth = 0;
   uint32_t width = 0;
   uint32_t read_lat = 1;
+};
+
+// ROM FAULT
+// Acts on every read of one ROM model. A flip inverts bit `bit` of the word at
+// `addr`, a stuck bit holds `bit` of every word, an alias makes `addr` read the
+// word at `target`, and high bits drive noise on the data bits at or above the width.
+struct RomFault {
+  enum Kind { kFlip, kStuck0, kStuck1, kAlias, kHighBits };
+  Kind kind = kFlip;
+  uint32_t addr = 0;
+  uint32_t bit = 0;
+  uint32_t target = 0;
 };
 
 // HARNESS
@@ -252,7 +291,8 @@ class Harness {
   uint32_t tck_period_ps = 20000;
 
   // RESETS
-  void reset_all();  // all three resets low together, released, TAP in Run-Test/Idle
+  void reset_all();  // all three resets low together, released, TAP in Run-Test/Idle, power-on load over
+  void wait_repair_load();  // polls STATUS until the power-on repair load has ended
   void set_rst_n(bool level);
   void set_por_n(bool level);
   void set_trst_n(bool level);
@@ -281,6 +321,12 @@ class Harness {
   RunResult run(uint32_t mode, uint32_t inst_sel, uint32_t step_budget = 0x00100000,
                 uint64_t timeout_cycles = 20000000);
   RunResult collect();  // reads the result registers of the last run
+
+  // FAIL LOG
+  // Words 0 to words - 1 of log record r, later words left 0. Any refused read sets error.
+  std::array<uint32_t, 8> read_log_record(Master via, uint32_t record, uint32_t words = 8,
+                                          bool* error = nullptr);
+  RegResult resume(Master via);  // CTRL.RESUME
 
   // CONFIGURATION of the compiled build
   int num_inst() const { return static_cast<int>(shapes_.size()); }
@@ -321,7 +367,10 @@ class Harness {
 
   uint64_t random64();
   uint64_t assertion_errors() const;  // SVA and $error count so far
-  uint32_t rom_word(int rom, uint32_t addr) const;  // contents of the ROM models
+  uint32_t rom_word(int rom, uint32_t addr) const;  // contents of the ROM models, bits 31:0
+  DataWord rom_data(int rom, uint32_t addr) const;  // fault-free contents, full width
+  DataWord rom_read(int rom, uint32_t addr) const;  // contents as read, faults applied
+  std::vector<std::vector<RomFault>> rom_faults;     // per ROM
   uint64_t seed() const { return seed_; }
 
  private:

@@ -307,7 +307,8 @@ void test_build_register() {
       {kUcodeLo, 0, "UCODE_LO"},
       {kUcodeHi, 0, "UCODE_HI"},
       {kIrqEn, 0, "IRQ_EN"},
-      {kIrqStatus, 0, "IRQ_STATUS"},
+      // The power-on repair load sets the fuse event when it ends
+      {kIrqStatus, h->has_repair() ? 0x8u : 0u, "IRQ_STATUS"},
       {kGroup, 0, "GROUP"},
       {kPc, 0, "PC"},
       {kSteps, 0, "STEPS"},

@@ -715,6 +715,7 @@ void test_por_alone() {
   check(parked.done && performed == parked.ok(),
         "TAP write at power-on reset release: response ok %d, performed %d", parked.ok(),
         performed);
+  h->wait_repair_load();
   const RunResult result = h->run(kMarchCm, 0x1);
   check(!result.timeout && (result.status & (kStFail | kStError)) == 0,
         "run after power-on reset 0x%08x", result.status);

@@ -1,0 +1,243 @@
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "cmb_fuse_image.h"
+
+using namespace cmb;
+using namespace cmb::fuse;
+
+namespace {
+
+int failures = 0;
+
+void check(bool condition, const std::string& what) {
+  if (condition) return;
+  ++failures;
+  std::printf("  %s\n", what.c_str());
+}
+
+uint64_t splitmix(uint64_t& state) {
+  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+// Spares of the default build, instances 0 to 7
+const std::vector<InstSpares> kSpares = {{2, 1}, {4, 2}, {1, 0}, {0, 2},
+                                         {2, 2}, {4, 2}, {1, 1}, {3, 0}};
+
+Record column_record(uint32_t inst, uint32_t bit) {
+  Record record;
+  record.inst = inst;
+  record.repair.cols[0].en = true;
+  record.repair.cols[0].bit = bit;
+  return record;
+}
+
+Record row_record(uint32_t inst, uint32_t spare, uint32_t row) {
+  Record record;
+  record.inst = inst;
+  record.repair.rows[spare].en = true;
+  record.repair.rows[spare].addr = row;
+  return record;
+}
+
+// CODE
+
+void test_crc() {
+  const char* text = "123456789";
+  const uint32_t crc = crc32c(reinterpret_cast<const uint8_t*>(text), std::strlen(text));
+  char line[80];
+  std::snprintf(line, sizeof(line), "CRC-32C of \"123456789\" 0x%08X, expected 0xE3069283", crc);
+  check(crc == 0xE3069283, line);
+}
+
+void test_worked_example() {
+  Image image;
+  image.append({column_record(3, 5)});
+  const uint64_t expected[] = {0x56C5B00007ull, 0x0C00000003ull, 0x0000000000ull, 0x0000000000ull,
+                               0x4F00105000ull, 0x31F2445D70ull, 0x05F3CF3CF3ull};
+  for (int k = 0; k < 7; ++k) {
+    check(image.raw[k] == expected[k], "word " + std::to_string(k) + " " + hex_word(image.raw[k]) +
+                                           " expected " + hex_word(expected[k]));
+  }
+  check(image.end == 7, "image end");
+  const LoadResult result = load(image.raw, kSpares);
+  check(result.image == LoadResult::Class::kGood && result.segments == 1 && result.records == 1 &&
+            result.end == 7,
+        "worked example does not load: " + result.reason);
+  check(result.applied[3] == column_record(3, 5).repair, "worked example applied word");
+}
+
+void test_columns() {
+  for (int j = 0; j < kDataBits; ++j) {
+    check(__builtin_popcount(column(j)) == 3, "column " + std::to_string(j) + " not of weight 3");
+    for (int k = 0; k < j; ++k) check(column(j) != column(k), "columns repeat");
+  }
+}
+
+void test_single_errors() {
+  uint64_t state = 1;
+  for (int n = 0; n < 2000; ++n) {
+    const uint32_t data = static_cast<uint32_t>(splitmix(state));
+    const uint64_t word = encode(data);
+    check(decode(word).kind == Decoded::Kind::kClean && decode(word).data == data, "clean decode");
+    for (int b = 0; b < kWordBits; ++b) {
+      const Decoded decoded = decode(word ^ (uint64_t(1) << b));
+      if (decoded.kind != Decoded::Kind::kCorrected || decoded.data != data || decoded.bit != b) {
+        check(false, "single error in bit " + std::to_string(b) + " of " + hex_word(word));
+        return;
+      }
+    }
+  }
+}
+
+void test_multiple_errors() {
+  uint64_t state = 2;
+  int miscorrected_triples = 0;
+  int codeword_quads = 0;
+  for (int n = 0; n < 64; ++n) {
+    const uint32_t data = static_cast<uint32_t>(splitmix(state));
+    const uint64_t word = encode(data);
+    for (int a = 0; a < kWordBits; ++a) {
+      for (int b = a + 1; b < kWordBits; ++b) {
+        const uint64_t two = word ^ (uint64_t(1) << a) ^ (uint64_t(1) << b);
+        if (decode(two).ok()) {
+          check(false, "double error not detected in " + hex_word(word));
+          return;
+        }
+      }
+    }
+    for (int k = 0; k < 200; ++k) {
+      int bits[4];
+      for (int m = 0; m < 4; ++m) {
+        bool again = true;
+        while (again) {
+          bits[m] = static_cast<int>(splitmix(state) % kWordBits);
+          again = false;
+          for (int q = 0; q < m; ++q) again |= bits[q] == bits[m];
+        }
+      }
+      const uint64_t three =
+          word ^ (uint64_t(1) << bits[0]) ^ (uint64_t(1) << bits[1]) ^ (uint64_t(1) << bits[2]);
+      const Decoded decoded3 = decode(three);
+      check(decoded3.kind != Decoded::Kind::kClean, "triple error decoded clean");
+      if (decoded3.ok()) ++miscorrected_triples;
+      const Decoded decoded4 = decode(three ^ (uint64_t(1) << bits[3]));
+      check(decoded4.kind != Decoded::Kind::kCorrected, "quadruple error decoded as single");
+      if (decoded4.kind == Decoded::Kind::kClean) ++codeword_quads;
+    }
+  }
+  std::printf("  triple errors miscorrected %d, quadruple errors forming a codeword %d of 12800\n",
+              miscorrected_triples, codeword_quads);
+}
+
+void test_classes() {
+  check(is_blank(0) && is_blank(uint64_t(1) << 38) && !is_blank(3), "blank class");
+  check(is_void(kWordMask) && is_void(kWordMask ^ 1) && !is_void(kWordMask ^ 3), "void class");
+  check(decode(uint64_t(1) << 38).ok() && decode(uint64_t(1) << 38).data == 0,
+        "blank word with one bit decodes to 0");
+  check(decode(uint64_t(1) << 7).data == 0, "blank word with one data bit decodes to 0");
+}
+
+// LOAD MODEL
+
+void test_load_rules() {
+  Array blank{};
+  check(load(blank, kSpares).image == LoadResult::Class::kBlank, "blank array");
+  Array ones;
+  ones.fill(kWordMask);
+  check(load(ones, kSpares).corrupt(), "all-one array");
+  Array single = blank;
+  for (int w = 0; w < kWords; ++w) single[w] = uint64_t(1) << (w % kWordBits);
+  check(load(single, kSpares).image == LoadResult::Class::kBlank,
+        "blank array with one bit per word");
+
+  // Two segments, the second one interrupted before its commit word
+  Image image;
+  image.append({row_record(1, 0, 0x00123)});
+  image.append_interrupted({column_record(4, 7)}, 5);
+  LoadResult result = load(image.raw, kSpares);
+  check(result.image == LoadResult::Class::kGood && result.interrupted && result.segments == 1 &&
+            result.end == 14,
+        "interrupted segment: " + result.reason);
+
+  // Partial header, then RECOVER burns it to all ones
+  image.raw[image.end] = encode((kHeaderTag << 16) | 11) & 0xC0000000ull;
+  check(load(image.raw, kSpares).corrupt(), "partial header");
+  image.raw[image.end] = kWordMask;
+  ++image.end;
+  image.append({column_record(5, 100), row_record(5, 3, 0x17F)});
+  result = load(image.raw, kSpares);
+  check(result.image == LoadResult::Class::kGood && result.void_word && result.interrupted &&
+            result.segments == 2 && result.records == 3 && result.end == 26,
+        "void word skipped: " + result.reason);
+
+  // SR-4: length 7 read as 15 through length bit 3 and its three check bits
+  Image sr4;
+  sr4.append({column_record(3, 1)});
+  sr4.append({column_record(3, 2)});
+  Array flipped = sr4.raw;
+  flipped[7] ^= (uint64_t(1) << 3) | (uint64_t(column(3)) << kDataBits);
+  check(decode(flipped[7]).kind == Decoded::Kind::kClean && (decode(flipped[7]).data & 0xFF) == 15,
+        "SR-4 flips give a codeword of length 15");
+  check(load(flipped, kSpares).corrupt(), "SR-4 image not corrupt");
+
+  // DR-10: a header turned blank ends the image early
+  Array dr10 = sr4.raw;
+  dr10[7] = 0;
+  check(load(dr10, kSpares).corrupt(), "DR-10 blank header");
+  dr10[7] = uint64_t(1) << 20;
+  check(load(dr10, kSpares).corrupt(), "DR-10 header left with one bit");
+
+  // Illegal records
+  Image illegal;
+  illegal.append({row_record(3, 0, 5)});
+  check(load(illegal.raw, kSpares).corrupt(), "spare row on an instance without one");
+  Image past;
+  past.append({column_record(8, 1)});
+  check(load(past.raw, kSpares).corrupt(), "instance past the build");
+
+  // Last record of an instance wins
+  Image twice;
+  twice.append({row_record(1, 0, 9), column_record(6, 3)});
+  twice.append({row_record(1, 1, 10)});
+  result = load(twice.raw, kSpares);
+  check(result.image == LoadResult::Class::kGood &&
+            result.applied[1] == row_record(1, 1, 10).repair &&
+            result.applied[6] == column_record(6, 3).repair && result.records == 3,
+        "last record wins");
+}
+
+}  // namespace
+
+int main() {
+  const std::vector<std::pair<std::string, std::function<void()>>> tests = {
+      {"crc_check_value", test_crc},
+      {"worked_example", test_worked_example},
+      {"hsiao_columns", test_columns},
+      {"single_errors", test_single_errors},
+      {"multiple_errors", test_multiple_errors},
+      {"word_classes", test_classes},
+      {"load_rules", test_load_rules},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (const auto& test : tests) {
+    failures = 0;
+    test.second();
+    if (failures == 0) {
+      ++passed;
+      std::printf("PASS %s\n", test.first.c_str());
+    } else {
+      ++failed;
+      std::printf("FAIL %s\n", test.first.c_str());
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
