@@ -5,39 +5,17 @@ Known issues
 Each line gives the item and its reason. Items are removed when the work
 lands and its tests pass.
 
-Features not built yet
-======================
-
-* Fail capture (vector FIFO, collector, 16-record log, overflow counter, stop
-  on the Nth fail and resume). Its protocol is fixed and model-checked in
-  ``hold_protocol.rst``. The wrapper presents its compare results at
-  ``o_cmp_*`` and ties ``o_hold_req`` low until then. RESUME is refused
-  because the block never stops.
-* Redundancy analysis, repair chain and retest. ``o_mem_repair`` is driven 0.
-* Fuse controller and power-on repair load. The fuse port is idle, and
-  ``o_repair_valid`` follows the synchronized ``i_por_n``, as in a build
-  without HAS_REPAIR, because there is no repair to load.
-* ROM test. ROM ports pass the functional ROM port through and
-  ``o_rom_test_mode`` is 0. A run with ``MODE.src`` = ROM test ends at once
-  without slots.
-* Registers of these units (0x040 to 0x05F, 0x060 to 0x0FF, 0x100 to 0x2FF)
-  answer with an error.
-
 Checks not run yet
 ==================
 
 * ``make pnr`` (layout of the pnr build with the ASAP7 fakeram macros) and the
-  gate-level start-from-X check in Icarus. Only synthesis and
-  post-synthesis timing (``make synth``) were run.
-* Coverage and formal proofs are not in CI yet. The mutant table
-  (``dv/mutants/mutants.tsv``) holds 30 rows drawn from the units whose own
-  tests pass. One row (M11) is waived with its reason in
-  ``dv/mutants/waivers.txt``.
-* The gate-level start-from-X check has not been run, so the bridge's
-  handshake levels leaving reset from X have been shown in RTL simulation
-  with random initial values only.
+  gate-level start-from-X check in Icarus have not been run. Synthesis and
+  post-synthesis timing (``make synth``) were run, see ``syn/timing.rst``.
 * The pnr build has no top-level run. It is linted, elaborated and
   synthesized.
+* The bridge's handshake levels leaving reset from X have been shown in RTL
+  simulation with random initial values only, because the gate-level check
+  has not been run.
 
 Test results
 ============
@@ -49,3 +27,41 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
+
+Mutants
+=======
+
+* Mutant M39 (``void_r`` of the fuse programmer reset to 1) survives its
+  tests. The register is loaded from the command in the idle state before any
+  state reads it, so the mutant cannot change the ports. An eqy proof with the
+  state register unmatched did not converge, and the two waivers the rules
+  allow are taken (M11, M33), so it is listed here as a failing mutant.
+* The eqy proofs of mutants M03 (sequencer ``final_r`` set at START), M18 and
+  M23 (wrapper clear flags set in reset) no longer pass. They passed before
+  the sequencer gained the retest and fail-capture drain conditions and the
+  wrapper gained its fail FIFO, which add matched nets inside the partitions
+  that the proofs keep together. The mutants are not killed by a test, so
+  they are listed as failing until the proofs are reworked.
+
+Coverage
+========
+
+* ``make coverage`` reports line and branch coverage of rtl/ against the 90 %
+  target, but its third count, the cover points of the test plan, fails. The
+  RTL carries no cover properties and ``doc/verification.rst`` lists no cover
+  points yet.
+
+Limits of the specification
+===========================
+
+* Two to four flipped bits inside the span of an interrupted segment are not
+  flagged as corrupt. The load skips that span without decoding it (only the
+  search for the commit constant reads it), and FUSE_STATUS flags the segment
+  as interrupted. The segment is never applied, so no wrong repair results.
+  The fuse target's images with flips are complete images.
+* ABORT in the few cycles of the retest hand-over (capture and update after
+  the analysis is valid) cannot be reached from a host, so it is not tested.
+  The hand-over stops on an accepted ABORT in the same cycle by design.
+* Assertions can fire in the first two cycles from random initial state,
+  before the reset synchronizer output is known. The suites that check
+  assertions count them from the end of the first reset.

@@ -5,6 +5,7 @@ rtl/prim/cmb_ram_sp.sv
 rtl/prim/cmb_rf_1r1w.sv
 rtl/prim/cmb_rst_sync.sv
 rtl/prim/cmb_sync.sv
+rtl/prim/cmb_keep_reg.sv
 rtl/core/cmb_alg_rom.sv
 rtl/core/cmb_apb_slave.sv
 rtl/core/cmb_bridge_core.sv

@@ -55,12 +55,24 @@ module cmb_fabric
       assign parent_member = g_level[l-1].member_r;
     end
 
+    // Sibling nodes share their input, so each sits in a kept register to
+    // stop synthesis from merging the tree back into one node per level.
+    for (genvar j = 0; j < NODES; j++) begin : g_node_reg
+      cmb_keep_reg #(
+          .WIDTH      ($bits(slot_t)),
+          .RESET_VALUE(SLOT_IDLE)
+      ) u_slot_reg (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d    (parent_slot[j]),
+          .o_q    (slot_r[j])
+      );
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        slot_r   <= {NODES{SLOT_IDLE}};
         member_r <= '0;
       end else begin
-        slot_r   <= parent_slot;
         member_r <= parent_member;
       end
     end

@@ -15,6 +15,8 @@ memory_map
 gold-nomatch final_r
 gold-nomatch state_r
 gold-nomatch drain_done
+gold-nomatch drain_ok
+gold-nomatch to_retest
 
 [collect *]
 group * \1

@@ -1,0 +1,67 @@
+# Formal proofs and the random benches of their wrappers
+
+ROOT      ?= $(abspath ..)
+BUILD_DIR ?= $(ROOT)/build/formal
+SBY       ?= sby
+VERILATOR ?= verilator
+export TMPDIR := /tmp
+
+PROOFS := fifo regfile fuse_port bridge collector
+
+# RTL of each wrapper, in compile order
+RTL_fifo      := rtl/prim/cmb_fifo.sv
+RTL_regfile   := rtl/pkg/cmb_pkg.sv rtl/cfg/default/cmb_cfg_pkg.sv rtl/core/cmb_regfile.sv
+RTL_fuse_port := rtl/pkg/cmb_pkg.sv rtl/repair/cmb_fuse_pkg.sv rtl/repair/cmb_fuse_port.sv
+RTL_bridge    := rtl/pkg/cmb_pkg.sv rtl/prim/cmb_sync.sv rtl/prim/cmb_rst_sync.sv \
+                 rtl/core/cmb_bridge_tck.sv rtl/core/cmb_bridge_core.sv
+RTL_collector := rtl/pkg/cmb_pkg.sv formal/cmb_cfg_pkg.sv rtl/prim/cmb_fifo.sv \
+                 rtl/diag/cmb_fail_log.sv rtl/diag/cmb_collector.sv
+
+# Bench options. The bridge bench repeats its reset window, in which both
+# clocks run, so that the ghost watches a new command after each one.
+ARGS_bridge := +period=5000 +reset_cycles=40
+
+# The procedural bench uses blocking assignments, initialized variables, and
+# only the low stimulus bits of a wrapper.
+VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-UNUSEDSIGNAL \
+          --top-module cmb_fv_bench -O2
+
+.PHONY: all $(addprefix prove-,$(PROOFS)) $(addprefix sim-,$(PROOFS))
+
+# Every proof and every bench is one case. A case that cannot run fails.
+all:
+	@mkdir -p $(BUILD_DIR)
+	@rm -f $(BUILD_DIR)/*.result $(BUILD_DIR)/*.log
+	-@$(MAKE) --no-print-directory -k $(addprefix prove-,$(PROOFS)) $(addprefix sim-,$(PROOFS))
+	@cd $(BUILD_DIR) && passed=0; failed=0; \
+	  for name in $(addprefix prove-,$(PROOFS)) $(addprefix sim-,$(PROOFS)); do \
+	    line=$$(cat $$name.result 2>/dev/null); \
+	    case "$$line" in \
+	      PASS*) passed=$$((passed + 1));; \
+	      FAIL*) failed=$$((failed + 1));; \
+	      *) failed=$$((failed + 1)); line="FAIL $$name (no result)";; \
+	    esac; \
+	    echo "$$line"; \
+	  done; \
+	  echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# PROOFS
+# sby writes a file named after its verdict into the work folder. Only PASS
+# passes, so a counterexample, an error and a time-out all fail.
+$(addprefix prove-,$(PROOFS)): prove-%:
+	@mkdir -p $(BUILD_DIR)
+	@rm -rf $(BUILD_DIR)/$*
+	@cd $(ROOT)/formal && $(SBY) -f -d $(BUILD_DIR)/$* cmb_$*.sby > $(BUILD_DIR)/$*.sby.log 2>&1; \
+	  status=$$(grep -oE 'DONE \([A-Z]+' $(BUILD_DIR)/$*.sby.log | tail -n 1 | cut -c7-); \
+	  if [ -f $(BUILD_DIR)/$*/PASS ] && [ "$$status" = PASS ]; then verdict=PASS; else verdict=FAIL; fi; \
+	  seconds=$$(sed -nE 's/.*Elapsed clock time.*\(([0-9]+)\)/\1/p' $(BUILD_DIR)/$*.sby.log | tail -n 1); \
+	  echo "$$verdict $@ ($${status:-no verdict}, $${seconds:-?} s)" > $(BUILD_DIR)/$@.result
+
+# BENCHES
+$(addprefix sim-,$(PROOFS)): sim-%:
+	@mkdir -p $(BUILD_DIR)/sim_$*
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$*_fv -Mdir $(BUILD_DIR)/sim_$* \
+	  $(RTL_$*) formal/cmb_$*_fv.sv formal/cmb_fv_bench.sv -o sim > $(BUILD_DIR)/sim_$*.build.log 2>&1 \
+	  && $(BUILD_DIR)/sim_$*/sim +name=$@ +verilator+seed+1 $(ARGS_$*) > $(BUILD_DIR)/$@.log 2>&1; \
+	  if grep -qx "PASS $@" $(BUILD_DIR)/$@.log; then echo "PASS $@" > $(BUILD_DIR)/$@.result; \
+	  else echo "FAIL $@ ($(BUILD_DIR)/$@.log)" > $(BUILD_DIR)/$@.result; fi

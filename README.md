@@ -1,10 +1,13 @@
 # Coesfeld-MBIST
 
-Coesfeld-MBIST is a programmable memory built-in self-test block in SystemVerilog. One
-microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words by
-144 bits, through per-instance wrappers that walk their own address space, expand the
-background through their own scramble tables and compare the read data in a pipeline. Access
-is through an IEEE 1149.1 TAP and an APB4 slave onto one register file.
+Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
+One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
+by 144 bits, through per-instance wrappers that walk their own address space, expand the
+background through their own scramble tables and compare the read data in a pipeline. Fails
+are logged with stop and resume, each instance's redundancy analysis works out a repair for up
+to four spare rows and two spare columns, a serial chain applies it, and a fuse controller keeps
+it in a one-time-programmable array and loads it at power-on. ROMs are checked by a MISR
+signature. Access is through an IEEE 1149.1 TAP and an APB4 slave onto one register file.
 
 ```
  TCK domain              core clock (450 MHz)
@@ -13,23 +16,33 @@ is through an IEEE 1149.1 TAP and an APB4 slave onto one register file.
  | REGACC DR  |  bridge   | file     |    | ucode store |    | fabric      |
  +------------+           |          |    | alg ROM     |    | root hold   |
  +------------+           |          |    +------^------+    +--+-------^--+
- | APB4 slave |<--------->|          |<-->| scheduler |         |slots  |fail flags
- +------------+           +----------+    +-----------+    +----v-------+--+
-                                                           | memory wrapper |--> SRAM i
-                                                           | x N (counters, |
-                                                           | background,    |<-- functional
-                                                           | mux, compare)  |    port i
-                                                           +----------------+
+ | APB4 slave |<--------->|          |<-->| scheduler |         |slots  |fail flags, hold
+ +------------+           +--+-------+    +-----------+    +----v-------+--+
+                             |    ^                         | memory wrapper |--> SRAM i
+      +----------------------+    |                         | x N (counters, |
+      |               +-----------+-----+    records        | background,    |<-- functional
+      |               | fail collector, |<------------------| mux, compare,  |    port i
+      |               | 16-record log   |                   | fail FIFO,     |
+      |               +-----------------+    compares       | applied repair)|
+      |   +--------------------+  <-------------------------+-------^--------+
+      +-->| redundancy analysis|                                    | UPDATE
+      |   | x N, repair chain  |------------------------------------+
+      |   +---------^----------+
+      |             | segments
+      |   +---------+----------+
+      +-->| fuse controller    |<--> fuse macro
+      |   +--------------------+
+      +-->| ROM wrapper x R,   |--> ROM r
+          | MISR               |
+          +--------------------+
 ```
 
 The specification is `doc/interface.rst`. The hold protocol of fail capture is in
 `doc/hold_protocol.rst`, the review table in `doc/design_review.rst`, verification in
-`doc/verification.rst` and the open items in `doc/known_issues.rst`. Software uses
-`include/cmb_regs.h`.
+`doc/verification.rst`, the synthesis note in `syn/timing.rst` and the open items in
+`doc/known_issues.rst`. Software uses `include/cmb_regs.h`.
 
 ## Features
-
-Working and tested in this tree:
 
 - TAP with BYPASS, IDCODE and a 44-bit register-access instruction, asynchronous TRST, and a
   four-phase bridge that never invents or repeats a request across a one-sided reset.
@@ -44,36 +57,49 @@ Working and tested in this tree:
 - Memory wrapper per instance: own bank, row and column counters with non-power-of-two
   rows, physical backgrounds through bit and column scramble tables, registered stimulus,
   expected-data pipeline for read latency 1 to 3, pipelined 144-bit compare, byte masks and
-  ECC bypass, saturating fail counter.
-
-Not built yet, with their registers answering an error and their outputs idle: fail log with
-stop and resume, redundancy analysis, repair chain, fuse controller and ROM test. See
-`doc/known_issues.rst`.
+  ECC bypass, saturating fail counter, 16-entry fail FIFO and the applied repair register.
+- Fail capture: collector with a vector FIFO, 16-record log, saturating overflow counter,
+  count mode and stop on the Nth fail with resume, so that a stopped run sees the same memory
+  operations and fails as a straight one.
+- Redundancy analysis per instance: must-repair on accumulated distinct cells, a fault store of
+  2 x spare rows x spare columns entries, seeding from the applied repair, and a sequential
+  exhaustive search after the group ends that never delays the run's done.
+- Repair chain with CAPTURE, SHIFT, REPLACE and UPDATE, and repair-and-retest runs.
+- Fuse controller: Hsiao (39,32) words, CRC-32C per segment, append-only programming with
+  read-back and re-pulses, power-on load with retries, RECOVER after an interrupted program.
+- ROM test: parallel address sweeps of every selected ROM into 32-bit MISRs.
+- Repair, diagnostics, ROM test and APB can each be left out by a top-level parameter.
 
 ## Builds
 
 | build | file list | contents |
 |---|---|---|
-| default | `rtl/cmb_default.f` | 8 SRAMs (8 to 144 bits, 256 to 8192 words, non-power-of-two rows, latency 1 to 3, ECC, byte write), 1 ROM, every option |
+| default | `rtl/cmb_default.f` | 8 SRAMs (8 to 144 bits, 256 to 8192 words, non-power-of-two rows, latency 1 to 3, ECC, byte write, 0 to 4 spare rows, 0 to 2 spare columns), 1 ROM, every option |
 | lean | `rtl/cmb_lean.f` | 3 SRAMs, every option left out |
 | max | `rtl/cmb_max.f` | 32 SRAMs, one of them 64K x 144, 4 ROMs |
 | pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros used for layout |
 
+The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
+`HAS_ROM` and `HAS_APB` set to 0 by parameter override (variants `no-repair`, `no-diag`,
+`no-rom`, `no-apb`).
+
 ## Build and test
 
-Verilator 5.052, slang, Yosys with read_slang, eqy, g++, Python 3 and OpenOCD are needed. `.ci/run`
-installs OpenOCD from the Debian packages when it is missing.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, g++, Python 3 and OpenOCD are
+needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build |
-| `make elab` | Yosys reads every build and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit testbench, the model tests, the top-level tests of the default, lean and max builds and the fault campaign; ends with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on every build and option variant |
+| `make elab` | Yosys reads every build and variant and fails on latches, loops, undriven or multiply driven nets |
+| `make test` | every unit testbench, the model tests, the top-level tests of every build and variant and the fault campaign; ends with `N passed, N failed` |
 | `make mutants` | the mutant table, each planted fault applied to a copy and run against its test |
-| `make model` | the Murphi model of the hold protocol (Debian package rumur) |
-| `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds |
+| `make formal` | SymbiYosys proofs of the units' ordering and handshake properties |
+| `make coverage` | line and branch coverage of the RTL from a subset of the top-level suites |
+| `make model` | the Murphi model of the hold protocol (Debian package rumur), outside CI |
+| `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds, outside CI |
 
-`.ci/run` runs lint, elab, `make test` and `make mutants`.
+`.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`.
 
 ## Measured results
 
@@ -81,15 +107,21 @@ installs OpenOCD from the Debian packages when it is missing.
 |---|---|---|---|
 | March C-, instance 0 alone (4096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
 | March C-, instances 0 to 3 in one group | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
+| March C- with fails logged, alone and in the group | 41,024 and 41,044 | 40,980 and 40,979 | `make test` (test-diag) |
 | March C- on 4096 words, sequencer alone | at most 41,024 | 40,977 | `make test` (unit-seq) |
 | March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max) |
 | March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (8 misses, printed) | `make test` (test-campaign-model) |
 | RTL against the reference model, same 5,000 faults in 157 runs plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
-| RTL against the reference model on every instance of the default, lean and max builds (built-ins, loaded programs, groups, byte masks) | every count agrees | all agree | `make test` (test-top-model, test-lean, test-max) |
-| worst setup slack at 450 MHz, slow corner, after synthesis | 0 or more | +752 ps (default), +764 ps (max) | `make synth` |
-| hold protocol model, 2 wrappers | no error, no deadlock | 2,217,053 states, no error | `make model` |
-| mutants (30 one-line faults in the tested units) | every one killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
-
-Layout (`make pnr`), coverage, formal proofs and the gate-level start-from-X check have not
-been run yet.
+| replay equivalence: stop-and-resume records against the model's fail list, straight run logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, -b, test-diag-max) |
+| redundancy analysis, 2,000 random maps per spare configuration (rows 0 to 4 by columns 0 to 2) | at least 98 % of exhaustively repairable maps repaired, no unrepairable map declared repaired | 100 % in all 15 configurations, no false repair, every word covers its map | `make test` (unit-ra) |
+| redundancy analysis search time after the group ends, 4 spare rows and 2 spare columns | bound stated in the specification, 176 cycles | 176 cycles | `make test` (unit-ra) |
+| fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
+| fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 of 1,848 flagged, none applied | `make test` (test-fuse-load) |
+| ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
+| SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector), each property also run as SVA in a Verilator bench | every proof passes | 5 of 5 proved, 5 of 5 benches pass | `make formal` |
+| mutants added for the option units (M31 to M46, deliberate test bugs) | every one killed or proved equivalent, at most two waived | 14 killed, 1 waived (M33), 1 surviving equivalent mutant listed (M39) | `make mutants` |
+| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 98.1 % of line points, 96.9 % of branch points; cover points not listed yet | `make coverage` |
+| worst setup slack at 450 MHz, slow corner, after synthesis, default build (163,057 cells) | 0 or more | +533 ps (i_clk), +3,895 ps (TCK) | `make synth-default` |
+| worst setup slack at 450 MHz, slow corner, after synthesis, max build (498,606 cells) | 0 or more | +547 ps (i_clk), +3,895 ps (TCK) | `make synth-max` |
+| hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error | `make model` |
