@@ -43,14 +43,6 @@ Mutants
   that the proofs keep together. The mutants are not killed by a test, so
   they are listed as failing until the proofs are reworked.
 
-Coverage
-========
-
-* ``make coverage`` reports line and branch coverage of rtl/ against the 90 %
-  target, but its third count, the cover points of the test plan, fails. The
-  RTL carries no cover properties and ``doc/verification.rst`` lists no cover
-  points yet.
-
 Limits of the specification
 ===========================
 

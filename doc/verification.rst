@@ -198,6 +198,26 @@ Top-level tests
    * - openocd
      - OpenOCD over remote_bitbang reads IDCODE and the ID register
 
+Cover points
+============
+
+``make coverage`` checks that each of these was hit in its run
+(``dv/coverage/cmb_cover.sv``):
+
+* ``c_both_masters``: TAP and APB request in the same cycle
+* ``c_busy_write_refused``: a run-changing write refused while busy
+* ``c_bridge_met_reset``: a bridge request answered with met_reset
+* ``c_bridge_cancel``: a bridge request ended by a reset
+* ``c_reset_in_pause``: a core reset during a retention pause
+* ``c_abort_busy``: an ABORT while a run is busy
+* ``c_step_budget``: a run ended by the step budget
+* ``c_log_overflow``: a fail counted in LOG_OVERFLOW
+* ``c_vector_hold``: the vector FIFO asking for hold
+* ``c_stopped``: a run stopped in stop mode
+* ``c_resume``: a RESUME accepted
+* ``c_abort_stopped``: an ABORT while stopped
+* ``c_fuse_pulse_cut``: a program pulse ended by a reset
+
 Suites of the option units
 ==========================
 

@@ -121,7 +121,7 @@ needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
 | ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
 | SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector), each property also run as SVA in a Verilator bench | every proof passes | 5 of 5 proved, 5 of 5 benches pass | `make formal` |
 | mutants added for the option units (M31 to M46, deliberate test bugs) | every one killed or proved equivalent, at most two waived | 14 killed, 1 waived (M33), 1 surviving equivalent mutant listed (M39) | `make mutants` |
-| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 98.1 % of line points, 96.9 % of branch points; cover points not listed yet | `make coverage` |
+| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 98.1 % of line points, 96.9 % of branch points, 13 of 13 cover points hit | `make coverage` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, default build (163,057 cells) | 0 or more | +533 ps (i_clk), +3,895 ps (TCK) | `make synth-default` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, max build (498,606 cells) | 0 or more | +547 ps (i_clk), +3,895 ps (TCK) | `make synth-max` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error | `make model` |
