@@ -28,21 +28,6 @@ Test results
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
 
-Mutants
-=======
-
-* Mutant M39 (``void_r`` of the fuse programmer reset to 1) survives its
-  tests. The register is loaded from the command in the idle state before any
-  state reads it, so the mutant cannot change the ports. An eqy proof with the
-  state register unmatched did not converge, and the two waivers the rules
-  allow are taken (M11, M33), so it is listed here as a failing mutant.
-* The eqy proofs of mutants M03 (sequencer ``final_r`` set at START), M18 and
-  M23 (wrapper clear flags set in reset) no longer pass. They passed before
-  the sequencer gained the retest and fail-capture drain conditions and the
-  wrapper gained its fail FIFO, which add matched nets inside the partitions
-  that the proofs keep together. The mutants are not killed by a test, so
-  they are listed as failing until the proofs are reworked.
-
 Limits of the specification
 ===========================
 

@@ -18,7 +18,10 @@ gold-nomatch drain_done
 gold-nomatch drain_ok
 gold-nomatch to_retest
 
+# o_grp_end is the drain_done net, so it is bound into its readers and the done and
+# next-group outputs are checked against the state register instead of a free input
 [collect *]
+bind o_grp_end
 group * \1
 
 [strategy pdr]

@@ -11,7 +11,8 @@ prep -top cmb_wrapper
 memory_map
 
 # The clear and compare flags travel side by side from the decode stage to the fail counter,
-# so that whole path is kept inside one partition
+# so that whole path is kept inside one partition. The fail FIFO reads the flag as i_push,
+# and that alias is left unmatched to avoid a cut between the flag and the counter.
 [match *]
 gold-nomatch dec_clear_r
 gold-nomatch dec_kind_r
@@ -29,6 +30,7 @@ gold-nomatch u_cmp.c2_flag_r
 gold-nomatch u_cmp.o_fail_flag
 gold-nomatch u_cmp.count_*
 gold-nomatch u_cmp.o_fail_count
+gold-nomatch g_fifo.u_fifo.*i_push
 
 [collect *]
 group o_fail_*

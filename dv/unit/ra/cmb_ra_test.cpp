@@ -1353,9 +1353,83 @@ int main(int argc, char** argv) {
         runner.add(lane, std::move(job));
       }
     }
+
+    // Restart on every cycle of the search, followed by a pass whose only fail
+    // promotes a row. That pass starts no search of its own, so a cover left
+    // over from the dropped search would reach its word.
+    struct Sweep {
+      uint32_t planned = 0;
+      uint32_t runs = 0;
+      uint32_t busy = 0;  // restarts that found o_busy high
+      std::vector<std::string> errors;
+    };
+    std::vector<Sweep> sweeps(kLanes);
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint32_t rows = lane_rows(lane);
+      uint32_t cols = lane_cols(lane);
+      if (rows == 0 || cols == 0) continue;
+
+      // First pass: C cells on each of rows 1 to R, each on its own bit, so
+      // every candidate set of the search is a cover
+      std::vector<Cycle> first = {start_cycle(RepairWord{})};
+      uint32_t bit = 3;
+      for (uint32_t i = 1; i <= rows; i++) {
+        for (uint32_t k = 0; k < cols; k++, bit += 2) {
+          first.push_back(fail_read(row_addr_of(0, i), k, {bit}));
+        }
+      }
+      first.push_back(seal_cycle());
+
+      // Second pass: C + 1 failing bits on row 7
+      Cycle promote = fail_read(row_addr_of(0, 7), 0, {});
+      for (uint32_t b = 0; b <= cols; b++) promote.bits.set(static_cast<int>(b), true);
+      std::vector<Cycle> second = {start_cycle(RepairWord{}), Cycle{}, promote, seal_cycle()};
+
+      // From the cycle after the seal to the first one after o_valid at the bound
+      uint32_t last = lane_shape(lane).search_bound() + 1;
+      for (uint32_t delay = 1; delay <= last; delay++) {
+        Job job;
+        job.name = "restart_sweep_" + config_name(lane) + "_d" + std::to_string(delay);
+        job.cycles = first;
+        job.cycles.insert(job.cycles.end(), delay - 1, Cycle{});
+        job.cycles.insert(job.cycles.end(), second.begin(), second.end());
+        Sweep* sweep = &sweeps[lane];
+        sweep->planned++;
+        job.check = [lane, delay, sweep](const Job& j, const Outcome& o) {
+          Expect e(j, lane);
+          std::string why = e.hard_problem(o) + e.model_problem(o);
+          if (e.truth() != RaVerdict::kRepairable) {
+            why += std::string("bench: exhaustive check gives ") + ra_verdict_name(e.truth()) +
+                   "; ";
+          }
+          if (o.verdict != RaVerdict::kRepairable) {
+            why += std::string("expected repairable, seen ") + ra_verdict_name(o.verdict) + "; ";
+          }
+          sweep->runs++;
+          if (o.busy_at_restart) sweep->busy++;
+          if (!why.empty()) {
+            sweep->errors.push_back("d" + std::to_string(delay) + " " + why + "word " +
+                                    word_text(o.word));
+          }
+        };
+        runner.add(lane, std::move(job));
+      }
+    }
+
     bool ok = runner.run(200000);
     check(ok, "restart_watchdog", "restart cases did not finish");
     assertions("restart");
+
+    // One result per lane, with the first failing delays
+    for (int lane = 0; lane < kLanes; lane++) {
+      const Sweep& w = sweeps[lane];
+      if (w.planned == 0) continue;
+      std::string detail = std::to_string(w.errors.size()) + " of " + std::to_string(w.runs) +
+                           " delays failed, " + std::to_string(w.planned) + " planned, " +
+                           std::to_string(w.busy) + " restarts while busy";
+      for (size_t i = 0; i < w.errors.size() && i < 3; i++) detail += " | " + w.errors[i];
+      check(w.runs == w.planned && w.errors.empty(), "restart_sweep_" + config_name(lane), detail);
+    }
   }
 
   // RESET IN THE MIDDLE OF A SEARCH
