@@ -97,8 +97,10 @@ RESUME is accepted only while STATUS.stopped is set. It clears the log count and
 bit, and the collector continues with the next pending bit, which may be the rest of a
 partly logged vector. A RESUME before stopped rises is refused with an error and changes
 nothing (T5). Stopped falls in the cycle in which an accepted RESUME or ABORT reaches the
-collector, so a RESUME served right behind either of them is refused. An ABORT written
-together with RESUME wins, and the log is kept. Log reads have no side effect. A stop also
+collector, so a RESUME served right behind either of them is refused. CTRL takes one
+command per write, so ABORT and RESUME never arrive together. An ABORT served first ends the
+run with the log kept, and a RESUME served first empties the log before the ABORT ends the
+run. Log reads have no side effect. A stop also
 applies when the Nth record is the last fail of the run, and the run then needs one more
 RESUME to finish.
 

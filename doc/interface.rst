@@ -1869,8 +1869,14 @@ are ignored until the next pass start.
 ``RA_STATUS.valid`` rises when all selected instances have their verdict.
 Until then the verdict of an instance still searching reads "not run" and its
 repair word reads 0. A run with ``INST_SEL`` = 0 (error 6) raises it at once
-with every verdict "not run", and a ROM run leaves it at 0. Verdict fields of
-instances at or above ``NUM_INST`` read 3.
+with every verdict "not run", and a ROM run leaves it at 0 with every verdict
+"not run". Verdict fields of instances at or above ``NUM_INST`` read 3.
+
+A run that ends aborted or with errors 1 to 5 leaves ``RA_STATUS.valid`` at 0
+until the next START, because its passes did not finish and a verdict of a
+partial pass must not reach the fuses. Verdicts of instances whose pass was
+sealed before the end stay readable for diagnosis, and CAPTURE and PROGRAM
+are refused as for any run without valid analysis.
 
 Repair words
 ------------
@@ -1998,8 +2004,13 @@ nothing more is loaded or applied, and the retest pass does not start. A
 capture already made stays in the segments with ``CHAIN_STATUS.captured``
 set, and an update already made stays applied. The run ends with
 ``aborted`` = 1, ``RA_VERDICT`` keeps the test pass verdicts and
-``RETEST_VERDICT`` reads "not run". A core reset in the wait ends the run as
-described in `Resets in mid-operation`_.
+``RETEST_VERDICT`` reads "not run". As after any aborted run,
+``RA_STATUS.valid`` stays 0, so CAPTURE and PROGRAM are refused until the next
+START, and ``INST_FAIL`` and ``STATUS.fail`` describe the test pass. A core
+reset in the wait ends the run as described in `Resets in mid-operation`_.
+
+A retest run with ``INST_SEL`` = 0 ends with error 6 before any pass, so
+nothing is captured or applied.
 
 Fuses
 =====

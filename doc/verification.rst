@@ -291,6 +291,20 @@ Suites of the option units
        bits and a decoder alias, four ROMs in one run, error 6, abort and
        resets in mid-sweep, functional reads around a run
      - default, max
+   * - test-audit-capture
+     - fail capture over several groups with stops across group changes and
+       the reserved record bits, log reads racing the count, core reset with
+       records in flight, MODE written while idle, error endings with fails
+       pending, ABORT and RESUME back to back, analysis over groups and stops,
+       and sparse fails without hold
+     - default
+   * - test-audit-repair
+     - ABORT and core reset in the retest hand-over, segments after good,
+       blank and corrupt loads, PROGRAM after a retest run, two flips at every
+       word of an image, retest over several groups, analysis registers after
+       a ROM run and with INST_SEL = 0, after error endings 1 to 5 and after
+       ABORT at several points of a run
+     - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with
        faults against the model and every register and port of the absent

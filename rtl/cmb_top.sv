@@ -489,6 +489,7 @@ module cmb_top
     logic         [NUM_INST-1:0] prog_qualify;
     logic         [  INST_W-1:0] prog_inst;
     repair_word_t                prog_word;
+    logic                        group_seal;
 
     for (genvar i = 0; i < NUM_INST; i++) begin : g_ra
       localparam inst_cfg_t CFG = cmb_cfg_pkg::INST[i];
@@ -504,7 +505,7 @@ module cmb_top
           .i_rst_n     (core_rst_n),
           .i_pass_start(pass_start),
           .i_seed      (o_mem_repair[i]),
-          .i_seal      (grp_end && grp_mask[i]),
+          .i_seal      (group_seal && grp_mask[i]),
           .i_cmp_valid (cmp_valid[i]),
           .i_cmp_bits  (cmp_bits[i]),
           .i_cmp_addr  (cmp_addr[i]),
@@ -528,6 +529,11 @@ module cmb_top
         .i_inst_sel      (inst_sel),
         .i_pass_end      (pass_end),
         .o_retest_go     (retest_go),
+        .i_grp_end       (grp_end),
+        .i_rom_run       (rom_run),
+        .i_aborted       (aborted),
+        .i_err_code      (err_code),
+        .o_seal          (group_seal),
         .i_ra_valid      (ra_inst_valid),
         .i_ra_busy       (ra_inst_busy),
         .i_ra_verdict    (ra_verdict),

@@ -20,6 +20,11 @@ module cmb_repair_ctrl
     input logic [NUM_INST-1:0] i_inst_sel,  // selection of the run
     input logic i_pass_end,  // test pass of a retest run has drained
     output logic o_retest_go,  // capture and update done, retest pass may start
+    input logic i_grp_end,  // a group or an ending run has drained
+    input logic i_rom_run,
+    input logic i_aborted,
+    input err_code_e i_err_code,
+    output logic o_seal,  // the drained group ran its program to the end
 
     // analysis results, one per instance
     input  logic         [NUM_INST-1:0] i_ra_valid,
@@ -111,18 +116,34 @@ module cmb_repair_ctrl
   assign run_begin = run_rise | (i_pass_start & !i_retest_pass);
   assign retest_begin = i_pass_start & i_retest_pass;
 
+  // GROUP SEAL
+  // The drain that ends a ROM run, an aborted run or a run with an error seals
+  // nothing. Its group did not finish, or no group ran and the scheduler's mask
+  // still names the previous run's group.
+  logic seal_allowed;
+  logic run_cut;
+
+  assign seal_allowed = !i_rom_run && !i_aborted && (i_err_code == ERR_NONE);
+  assign o_seal = i_grp_end && seal_allowed;
+
+  // An aborted run and errors 1 to 5 hold RA_STATUS.valid at 0 until the next
+  // START, also when the analysis of a drained test pass completes later.
+  assign run_cut = i_aborted || ((i_err_code != ERR_NONE) && (i_err_code != ERR_NO_INSTANCE));
+
   // VERDICTS
   ra_verdict_e [NUM_INST-1:0] test_verdict_r;
   ra_verdict_e [NUM_INST-1:0] retest_verdict_r;
   logic        [NUM_INST-1:0] sel_r;  // selection of the current pass
+  logic                       rom_pass_r;  // the current pass is a ROM sweep
   logic                       retest_run_r;  // results belong to a retest pass
   logic                       valid_r;
   logic                       searching_r;
   logic                       all_in;
 
   // The analysis holds its result until the next pass start, so the cycles
-  // of a pass start take nothing from it.
-  assign all_in = &(i_ra_valid | ~sel_r);
+  // of a pass start take nothing from it. A ROM run keeps RA_STATUS.valid at 0
+  // even with INST_SEL = 0.
+  assign all_in = !rom_pass_r && (&(i_ra_valid | ~sel_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,6 +151,7 @@ module cmb_repair_ctrl
       test_verdict_r   <= {NUM_INST{RA_NOT_RUN}};
       retest_verdict_r <= {NUM_INST{RA_NOT_RUN}};
       sel_r            <= '1;
+      rom_pass_r       <= 1'b0;
       retest_run_r     <= 1'b0;
       valid_r          <= 1'b0;
       searching_r      <= 1'b0;
@@ -137,7 +159,8 @@ module cmb_repair_ctrl
       run_busy_q_r <= i_run_busy;
 
       if (i_pass_start) begin
-        sel_r <= i_inst_sel;
+        sel_r      <= i_inst_sel;
+        rom_pass_r <= i_rom_run;
       end
 
       if (run_begin) begin
@@ -216,7 +239,7 @@ module cmb_repair_ctrl
   assign req_write = i_reg_req.valid & i_reg_req.write;
   assign req_addr = i_reg_req.addr;
   assign req_wdata = i_reg_req.wdata;
-  assign ra_valid_view = valid_r & !run_rise;
+  assign ra_valid_view = valid_r & !run_rise & !run_cut;
 
   // Chain commands
   logic [CHAIN_CMD_W-1:0] chain_cmd;
@@ -532,6 +555,8 @@ module cmb_repair_ctrl
   int unsigned                 busy_cycles;
   repair_word_t [NUM_INST-1:0] seg_before;
   logic         [NUM_INST-1:0] seg_kept;
+  logic                        run_cut_q_r;
+  logic         [NUM_INST-1:0] cut_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !o_chain_busy) busy_cycles <= 0;
@@ -547,6 +572,18 @@ module cmb_repair_ctrl
       seg_kept[i] = (seg_nxt[i] == seg_before[i]) ||
                     (replace_r && (32'(chain_inst_r) == i) && (seg_nxt[i] == window_r));
     end
+  end
+
+  // Selected instances without a seal when the run was cut must never show a
+  // verdict of that pass.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) run_cut_q_r <= 1'b0;
+    else run_cut_q_r <= run_cut;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || run_begin || i_pass_start) cut_open_r <= '0;
+    else if (run_cut && !run_cut_q_r) cut_open_r <= sel_r & ~(i_ra_busy | i_ra_valid);
   end
 
   a_command_one_hot :
@@ -603,7 +640,28 @@ module cmb_repair_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_cmd_accept |-> !i_run_busy)
   else $error("chain command accepted during a run");
 
+  a_cut_run_not_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_cut |-> !o_ra_valid)
+  else $error("RA_STATUS.valid set after an aborted or failed run");
+
+  a_cut_pass_no_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ra_valid & cut_open_r) == '0)
+  else $error("verdict of a pass cut by ABORT or an error");
+
+  a_no_seal_at_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_cut |-> !o_seal)
+  else $error("group sealed in an aborted or failed run");
+
+  a_rom_pass_not_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rom_pass_r |-> (i_ra_valid == '0) && !valid_r)
+  else $error("analysis result in a ROM run");
+
   for (genvar i = 0; i < NUM_INST; i++) begin : g_inst_checks
+    a_valid_in_selection :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_ra_valid[i]) |-> sel_r[i])
+    else $error("analysis result of an instance outside the selection");
+
     a_valid_has_verdict :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ra_valid[i] |-> i_ra_verdict[i] != RA_NOT_RUN)
