@@ -1,11 +1,8 @@
 #include <algorithm>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <cstring>
 #include <functional>
 #include <iterator>
-#include <memory>
 #include <string>
 #include <type_traits>
 #include <vector>
@@ -13,62 +10,12 @@
 #include "Vcmb_tb_top.h"
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
-
-// REGISTERS
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kBuild = 0x001;
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kToggleBudget = 0x006;
-constexpr uint32_t kStepBudget = 0x007;
-constexpr uint32_t kRunCycles = 0x008;
-constexpr uint32_t kInstFail = 0x009;
-constexpr uint32_t kUcodeAddr = 0x00A;
-constexpr uint32_t kUcodeLo = 0x00B;
-constexpr uint32_t kUcodeHi = 0x00C;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kPc = 0x010;
-constexpr uint32_t kSteps = 0x011;
-constexpr uint32_t kOverweight = 0x012;
-constexpr uint32_t kByteMask = 0x013;
-constexpr uint32_t kFailCount = 0x020;
-
-constexpr uint32_t kIdValue = 0x434D4201;
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kResume = 1u << 2;
-
-// STATUS bits
-constexpr uint32_t kStReady = 1u << 0;
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-constexpr uint32_t kStOverweight = 1u << 16;
-constexpr uint32_t kStRaValid = 1u << 17;
-constexpr uint32_t kStFuseBusy = 1u << 18;
-constexpr uint32_t kStRepairValid = 1u << 19;
-
-// MODE values
-constexpr uint32_t kSrcSet = 0;
-constexpr uint32_t kSrcOne = 1;
-constexpr uint32_t kSrcUcode = 2;
-constexpr uint32_t kSrcRom = 3;
-constexpr uint32_t kMarchCm = kSrcOne;  // alg 0
-
-const Op kW0{kWrite, 0};
-const Op kW1{kWrite, 1};
-const Op kR0{kRead, 0};
-const Op kR1{kRead, 1};
 
 // BUILDS
 // Figures of the shipped builds as the specification and the build packages give them
@@ -92,97 +39,6 @@ uint32_t build_value() {
 }
 
 uint32_t all_mask() { return build->num_inst >= 32 ? 0xFFFFFFFFu : (1u << build->num_inst) - 1; }
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-std::unique_ptr<Harness> make_harness(uint64_t seed) {
-  auto harness = std::make_unique<Harness>(seed);
-  harness->reset_all();
-  return harness;
-}
-
-void check_assertions(Harness& h) {
-  check(h.assertion_errors() == 0, "%llu assertion errors",
-        static_cast<unsigned long long>(h.assertion_errors()));
-}
-
-uint32_t read_ok(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  check(result.ok(), "read 0x%03x not ok (err %d met %d core %d done %d)", addr, result.error,
-        result.met_reset, result.core_reset, result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.ok(), "write 0x%03x not ok (err %d met %d core %d done %d)", addr, result.error,
-        result.met_reset, result.core_reset, result.done);
-}
-
-void write_refused(Harness& h, uint32_t addr, uint32_t data, const char* what = "") {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.done && result.error && !result.core_reset && !result.met_reset && result.rdata == 0,
-        "write 0x%08x to 0x%03x%s: expected a refusal (done %d err %d core %d met %d rdata 0x%x)",
-        data, addr, what, result.done, result.error, result.core_reset, result.met_reset,
-        result.rdata);
-}
-
-void read_refused(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  check(result.done && result.error && !result.core_reset && !result.met_reset && result.rdata == 0,
-        "read 0x%03x: expected a refusal (done %d err %d rdata 0x%x)", addr, result.done,
-        result.error, result.rdata);
-}
-
-// MODEL PREDICTION
-// The model runs on copies of the harness memories taken just before START
-RunOutcome predict(Harness& h, const RunSpec& spec, const std::vector<uint64_t>& program = {}) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies;
-  copies.reserve(h.num_inst());
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    copies.push_back(h.mem(i));
-  }
-  std::vector<MemModel*> pointers;
-  for (auto& copy : copies) pointers.push_back(&copy);
-  RunConfig config;
-  config.mode = spec.mode;
-  config.inst_sel = spec.inst_sel & all_mask();
-  config.step_budget = spec.step_budget;
-  config.toggle_budget = spec.toggle_budget;
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) {
-    config.ucode[k] = program[k];
-  }
-  RefModel model(shapes);
-  return model.run(config, pointers);
-}
 
 // STATUS expected after a run. Without the repair option bits 17 to 19 are fixed.
 // With it ra_valid depends on when the repair search ends, so only repair_valid is
@@ -481,7 +337,7 @@ void test_unbuilt_registers() {
     write_ok(*h, kMode, 0x0001F805);
     check(read_ok(*h, kMode) == 0x0001F805, "MODE option fields not kept");
     write_ok(*h, kMode, 0);
-    write_refused(*h, kCtrl, kResume);
+    expect_write_refused(*h, kCtrl, kResume);
     check_assertions(*h);
     return;
   }
@@ -495,8 +351,8 @@ void test_unbuilt_registers() {
       0x200, 0x23C, 0x27F,                                            // repair words
   };
   for (const uint32_t addr : unmapped) {
-    read_refused(*h, addr);
-    write_refused(*h, addr, 0xFFFFFFFF);
+    expect_read_refused(*h, addr);
+    expect_write_refused(*h, addr, 0xFFFFFFFF);
   }
 
   // MODE option fields read 0, src and alg are kept
@@ -508,7 +364,7 @@ void test_unbuilt_registers() {
   check(mode == 0, "MODE 0x%08x after writing retest alone", mode);
 
   // RESUME always refused, idle and busy
-  write_refused(*h, kCtrl, kResume, " (RESUME while idle)");
+  expect_write_refused(*h, kCtrl, kResume, "(RESUME while idle)");
   const std::vector<uint64_t> program = {pause(20000), end()};
   check(!h->load_ucode(program), "load");
   RunSpec spec;
@@ -516,7 +372,7 @@ void test_unbuilt_registers() {
   spec.inst_sel = 0x1;
   check(!h->start(spec), "START refused");
   check(h->run_until([&] { return h->busy(); }, 2000), "run did not start");
-  write_refused(*h, kCtrl, kResume, " (RESUME while busy)");
+  expect_write_refused(*h, kCtrl, kResume, "(RESUME while busy)");
   check(h->busy(), "run ended by RESUME");
   const RunResult paused = h->wait_done(100000, h->cycle());
   check(!paused.timeout && (paused.status & (kStError | kStAborted)) == 0,
@@ -524,7 +380,7 @@ void test_unbuilt_registers() {
 
   // START with MODE.src = ROM test is refused and changes nothing
   write_ok(*h, kMode, kSrcRom);
-  write_refused(*h, kCtrl, kStart, " (START with MODE.src = ROM test)");
+  expect_write_refused(*h, kCtrl, kStart, "(START with MODE.src = ROM test)");
   h->clock(50);
   const uint32_t status = read_ok(*h, kStatus);
   check((status & kStBusy) == 0 && status == paused.status,
@@ -730,8 +586,8 @@ void test_tap_and_reset() {
   check(read_ok(*h, kByteMask) == 0x2AAAA, "BYTE_MASK");
   write_ok(*h, kToggleBudget, 0xFFFF);
   write_ok(*h, kByteMask, 0x3FFFF);
-  write_refused(*h, kId, 0);
-  read_refused(*h, 0x3FF);
+  expect_write_refused(*h, kId, 0);
+  expect_read_refused(*h, 0x3FF);
 
   // Microcode through the TAP: it survives the core reset
   const std::vector<uint64_t> program = {
@@ -835,13 +691,9 @@ void test_tap_and_reset() {
 // SUITE
 
 int main(int argc, char** argv) {
-  std::string build_name;
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    if (argument == "lean" || argument == "max") build_name = argument;
-    else if (argument[0] != '+') selected.push_back(argument);
-  }
+  Arguments arguments(argc, argv);
+  std::string build_name = arguments.flag("max") ? "max" : "";
+  if (arguments.flag("lean")) build_name = "lean";
 
   // The build comes from the command line, or from the instance count
   if (build_name.empty()) {
@@ -851,43 +703,16 @@ int main(int argc, char** argv) {
   build = build_name == "max" ? &kMax : &kLean;
   std::printf("build %s\n", build->name.c_str());
 
-  std::vector<std::pair<std::string, std::function<void()>>> tests = {
-      {"build_register", test_build_register}};
+  std::vector<Case> cases = {{"build_register", test_build_register}};
   if (is_lean()) {
-    tests.push_back({"apb_absent", test_apb_absent});
-    tests.push_back({"unbuilt_registers", test_unbuilt_registers});
-    tests.push_back({"builtin_all", test_builtin_all});
+    cases.push_back({"apb_absent", test_apb_absent});
+    cases.push_back({"unbuilt_registers", test_unbuilt_registers});
+    cases.push_back({"builtin_all", test_builtin_all});
   } else {
-    tests.push_back({"unbuilt_registers", test_unbuilt_registers});
-    tests.push_back({"max_big_instance", test_max_big_instance});
-    tests.push_back({"max_all_march", test_max_all_march});
+    cases.push_back({"unbuilt_registers", test_unbuilt_registers});
+    cases.push_back({"max_big_instance", test_max_big_instance});
+    cases.push_back({"max_all_march", test_max_all_march});
   }
-  tests.push_back({"tap_and_reset", test_tap_and_reset});
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : tests) {
-    if (!selected.empty() &&
-        std::find(selected.begin(), selected.end(), test.first) == selected.end()) {
-      continue;
-    }
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(),
-                seconds);
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  cases.push_back({"tap_and_reset", test_tap_and_reset});
+  return run_selected(arguments.names(), cases);
 }

@@ -1,108 +1,25 @@
-#include <signal.h>
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <algorithm>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
-#include <fstream>
 #include <functional>
 #include <memory>
-#include <sstream>
-#include <stdexcept>
 #include <string>
-#include <thread>
 #include <vector>
 
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kToggleBudget = 0x006;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kLogCount = 0x040;
-constexpr uint32_t kLogOverflow = 0x041;
-constexpr uint32_t kLogTotal = 0x042;
-constexpr uint32_t kLogRec = 0x100;
-
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kResume = 1u << 2;
-
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqStopped = 1u << 2;
-
-// STATUS bits
-constexpr uint32_t kStReady = 1u << 0;
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-constexpr uint32_t kStStopped = 1u << 6;
-constexpr uint32_t kStFuseBusy = 1u << 18;
-constexpr uint32_t kStRepairValid = 1u << 19;
-
-// MODE values
-constexpr uint32_t kSrcOne = 1;
-constexpr uint32_t kSrcUcode = 2;
-constexpr uint32_t kMarchCm = kSrcOne;
-
+// MODE stop fields
 uint32_t stop_bits(uint32_t stop_n) { return (1u << 11) | ((stop_n & 0xF) << 12); }
-
-const Op kW0{kWrite, 0};
-const Op kW1{kWrite, 1};
-const Op kR0{kRead, 0};
-const Op kR1{kRead, 1};
-const Op kSkip0{kReadNoCompare, 0};
-const Op kIdleOp{kIdle, 0};
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
 
 // WATCHDOG
 // Every harness carries a monitor that ends the case once its cycle count passes the
 // limit that the case armed.
-struct WatchdogExpired : std::runtime_error {
-  explicit WatchdogExpired(const std::string& text) : std::runtime_error(text) {}
-};
-
 uint64_t watchdog_limit = 0;
 
 void arm(Harness& h, uint64_t cycles) { watchdog_limit = h.cycle() + cycles; }
@@ -112,97 +29,25 @@ void arm(Harness& h, uint64_t cycles) { watchdog_limit = h.cycle() + cycles; }
 // running case. Those of the first reset, from random state, are printed only.
 uint64_t case_assertions = 0;
 
-std::unique_ptr<Harness> make_harness(uint64_t seed) {
+std::unique_ptr<Harness> watched_harness(uint64_t seed) {
   auto h = std::make_unique<Harness>(seed);
-  auto seen = std::make_shared<uint64_t>(0);
+  auto seen = std::make_shared<uint64_t>(UINT64_MAX);
   h->add_monitor([seen](Harness& harness) {
-    if (*seen != UINT64_MAX) {
-      const uint64_t errors = harness.assertion_errors();
-      case_assertions += errors - *seen;
-      *seen = errors;
-    }
-    if (harness.cycle() > watchdog_limit) {
-      throw WatchdogExpired("cycle " + std::to_string(harness.cycle()) + " passed the limit " +
-                            std::to_string(watchdog_limit));
-    }
+    if (*seen == UINT64_MAX) return;
+    const uint64_t errors = harness.assertion_errors();
+    case_assertions += errors - *seen;
+    *seen = errors;
   });
+  add_watchdog(*h, &watchdog_limit);
   watchdog_limit = std::max<uint64_t>(watchdog_limit, 100000);
-  *seen = UINT64_MAX;
   h->reset_all();
-  *seen = h->assertion_errors();
-  if (h->assertion_errors() != 0) {
-    note("%llu assertion errors during the reset from random state",
-         static_cast<unsigned long long>(h->assertion_errors()));
-  }
+  *seen = note_reset_assertions(*h);
   return h;
 }
 
-uint64_t splitmix(uint64_t& state) {
-  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
-
-const char* master_name(Master via) { return via == Master::kTap ? "TAP" : "APB"; }
-
-uint32_t read_ok(Harness& h, Master via, uint32_t addr) {
-  const RegResult result = h.reg(via, false, addr);
-  check(result.ok(), "read 0x%03x via %s not ok (err %d met %d core %d done %d)", addr, master_name(via),
-        result.error, result.met_reset, result.core_reset, result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, Master via, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(via, true, addr, data);
-  check(result.ok(), "write 0x%03x = 0x%x via %s not ok (err %d met %d core %d done %d)", addr, data,
-        master_name(via), result.error, result.met_reset, result.core_reset, result.done);
-}
-
-bool write_refused(Harness& h, Master via, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(via, true, addr, data);
-  return result.done && result.error && !result.core_reset && !result.met_reset && !result.timeout;
-}
-
 // MODEL
-RunConfig make_config(Harness& h, uint32_t mode, uint32_t sel, const std::vector<uint64_t>& program = {}) {
-  RunConfig config;
-  config.mode = mode;
-  config.inst_sel = sel & h.all_inst_mask();
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  return config;
-}
-
-std::vector<MemModel> snapshot(Harness& h) {
-  std::vector<MemModel> copies;
-  for (int i = 0; i < h.num_inst(); ++i) copies.push_back(h.mem(i));
-  return copies;
-}
-
 void restore(Harness& h, const std::vector<MemModel>& copies) {
   for (int i = 0; i < h.num_inst(); ++i) h.mem(i) = copies[i];
-}
-
-// Reference outcome on copies of the memories as they are now
-RunOutcome predict(Harness& h, const RunConfig& config) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies = snapshot(h);
-  std::vector<MemModel*> pointers;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    pointers.push_back(&copies[i]);
-  }
-  return RefModel(shapes).run(config, pointers);
-}
-
-RunSpec spec_of(const RunConfig& config, uint64_t timeout) {
-  RunSpec spec;
-  spec.mode = config.mode;
-  spec.inst_sel = config.inst_sel;
-  spec.step_budget = config.step_budget;
-  spec.toggle_budget = config.toggle_budget;
-  spec.timeout_cycles = timeout;
-  return spec;
 }
 
 uint64_t run_timeout(const RunOutcome& want) {
@@ -210,16 +55,7 @@ uint64_t run_timeout(const RunOutcome& want) {
 }
 
 void load_program(Harness& h, const RunConfig& config) {
-  if ((config.mode & 3) != kSrcUcode) return;
-  std::vector<uint64_t> program(config.ucode.begin(), config.ucode.end());
-  while (program.size() > 1 && program.back() == 0 && program[program.size() - 2] == 0) program.pop_back();
-  check(!h.load_ucode(program), "microcode load refused");
-}
-
-std::string fault_list(Harness& h, int inst) {
-  std::string text;
-  for (const std::string& fault : h.mem(inst).faults()) text += (text.empty() ? "" : ", ") + fault;
-  return text.empty() ? "none" : text;
+  check(!load_run_program(h, config), "microcode load refused");
 }
 
 // RECORDS
@@ -455,15 +291,7 @@ void recover(Harness& h) {
 
 // Result registers against the model
 void compare_counts(Harness& h, const RunResult& seen, const RunOutcome& want, const char* label) {
-  check(!seen.timeout, "%s: no done", label);
-  check(!seen.start_refused, "%s: set-up or START refused", label);
-  for (int i = 0; i < h.num_inst(); ++i) {
-    const uint32_t count = i < static_cast<int>(seen.fail_count.size()) ? seen.fail_count[i] : 0xFFFFFFFFu;
-    check(count == want.fail_count[i], "%s: FAIL_COUNT[%d] %u model %u (faults %s)", label, i, count,
-          want.fail_count[i], fault_list(h, i).c_str());
-  }
-  check(seen.inst_fail == want.inst_fail, "%s: INST_FAIL 0x%08x model 0x%08x", label, seen.inst_fail,
-        want.inst_fail);
+  compare_fail_counts(h, seen, want, label);
   const uint32_t expected = kStDone | (want.inst_fail ? kStFail : 0) | (want.err_code ? kStError : 0);
   const uint32_t mask = kStBusy | kStDone | kStFail | kStError | kStAborted | kStStopped;
   check((seen.status & mask) == expected, "%s: STATUS 0x%08x expected 0x%08x in the run bits", label,
@@ -756,7 +584,7 @@ struct ReplayBench {
 ReplayBench& replay_bench() {
   static ReplayBench bench;
   if (!bench.h) {
-    bench.h = make_harness(900);
+    bench.h = watched_harness(900);
     bench.recorder = Recorder();
     bench.recorder.attach(*bench.h);
   }
@@ -895,7 +723,7 @@ HostRun run_compared(Harness& h, const RunConfig& config, const char* label,
 
 // T1: fault-free March C- in count mode issues a slot every cycle inside elements
 void test_t1_no_hold() {
-  auto h = make_harness(1001);
+  auto h = watched_harness(1001);
   arm(*h, 400000);
   Recorder recorder;
   recorder.attach(*h);
@@ -919,7 +747,7 @@ void test_t1_no_hold() {
 
 // T2: stop after every record, two instances fail on the first read and one on every read
 void test_t2_garbage_stop_one() {
-  auto h = make_harness(1002);
+  auto h = watched_harness(1002);
   arm(*h, 3000000);
   const uint32_t a = 2;
   const uint32_t b = 6;
@@ -941,7 +769,7 @@ void test_t2_garbage_stop_one() {
 
 // T3 and DR-4: count mode, 15 records held, then one slot fails in several instances
 void test_t3_log_one_short(const std::vector<uint32_t>& others) {
-  auto h = make_harness(1003);
+  auto h = watched_harness(1003);
   arm(*h, 1000000);
   const uint32_t first = 2;
   uint32_t sel = 1u << first;
@@ -968,7 +796,7 @@ void test_t3_log_one_short(const std::vector<uint32_t>& others) {
 
 // T4: stop at 16 records, the slot that fills the log fails in three instances
 void test_t4_stop_sixteen() {
-  auto h = make_harness(1004);
+  auto h = watched_harness(1004);
   arm(*h, 1000000);
   const uint32_t first = 2;
   const std::vector<uint32_t> others =
@@ -996,7 +824,7 @@ void test_t4_stop_sixteen() {
 
 // T5: RESUME written while the stop drains is refused, once stopped it is accepted
 void test_t5_resume_draining() {
-  auto h = make_harness(1005);
+  auto h = watched_harness(1005);
   arm(*h, 2000000);
   const uint32_t inst = 6;
   const uint32_t word = 77;
@@ -1095,7 +923,7 @@ void test_t5_resume_draining() {
 // T6: the last reads of the program fail, done waits for every record, a START in the
 // cycle after done logs only the new run's fails
 void test_t6_last_read() {
-  auto h = make_harness(1006);
+  auto h = watched_harness(1006);
   arm(*h, 2000000);
   std::vector<uint32_t> tail;
   std::vector<uint64_t> program;
@@ -1191,13 +1019,13 @@ void test_t7_abort_stopped() {
     }
   };
   // First run after power-up, for reference
-  auto fresh = make_harness(seed);
+  auto fresh = watched_harness(seed);
   arm(*fresh, 2000000);
   setup(*fresh);
   const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(0), sel, write_read());
   const HostRun reference = run_compared(*fresh, config, "first run after power-up");
 
-  auto h = make_harness(seed);
+  auto h = watched_harness(seed);
   arm(*h, 2000000);
   setup(*h);
   load_program(*h, config);
@@ -1237,7 +1065,7 @@ void test_t7_abort_stopped() {
 
 // T8: fails of one slot are logged in instance order
 void test_t8_instance_order() {
-  auto h = make_harness(1008);
+  auto h = watched_harness(1008);
   arm(*h, 1000000);
   const int n = std::min(h->num_inst(), 8);
   uint32_t sel = 0;
@@ -1266,13 +1094,13 @@ void test_t9_reset_stopped() {
     h.mem(6).add_fault(saf(7, 2));
     h.mem(6).add_fault(saf(9, 3));
   };
-  auto fresh = make_harness(seed);
+  auto fresh = watched_harness(seed);
   arm(*fresh, 2000000);
   setup(*fresh);
   const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(0), sel, write_read());
   const HostRun reference = run_compared(*fresh, config, "first run after power-up");
 
-  auto h = make_harness(seed);
+  auto h = watched_harness(seed);
   arm(*h, 2000000);
   setup(*h);
   load_program(*h, config);
@@ -1319,14 +1147,14 @@ void test_abort_in_flight() {
       h.mem(i).add_fault(saf(11, 2));
     }
   };
-  auto fresh = make_harness(seed);
+  auto fresh = watched_harness(seed);
   arm(*fresh, 2000000);
   setup(*fresh);
   const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(2), sel, write_read());
   const HostRun reference = run_compared(*fresh, config, "first run after power-up");
 
   // Stop mode: ABORT while the fails of word 10 are on their way
-  auto h = make_harness(seed);
+  auto h = watched_harness(seed);
   arm(*h, 4000000);
   setup(*h);
   load_program(*h, config);
@@ -1405,7 +1233,7 @@ void test_abort_in_flight() {
 
 // Abort while stopped through the TAP, then START: covered in T7. Here TAP reset while stopped.
 void test_tap_reset_stopped() {
-  auto h = make_harness(1011);
+  auto h = watched_harness(1011);
   arm(*h, 6000000);
   const uint32_t sel = (1u << 3) | (1u << 4);
   h->mem(3).add_fault(saf(20, 1));
@@ -1464,7 +1292,7 @@ void test_tap_reset_stopped() {
 
 // RESUME refused whenever the run is not stopped
 void test_resume_not_stopped() {
-  auto h = make_harness(1012);
+  auto h = watched_harness(1012);
   arm(*h, 2000000);
   check(write_refused(*h, Master::kApb, kCtrl, kResume), "RESUME while idle after reset not refused");
   check(write_refused(*h, Master::kTap, kCtrl, kResume), "RESUME through the TAP while idle not refused");
@@ -1511,7 +1339,7 @@ void test_resume_not_stopped() {
 
 // Accesses in the first cycle after each reset ends, with a stopped run each time
 void test_access_after_resets() {
-  auto h = make_harness(1013);
+  auto h = watched_harness(1013);
   arm(*h, 6000000);
   const uint32_t sel = 1u << 3;
   h->mem(3).add_fault(saf(11, 1));
@@ -1577,7 +1405,7 @@ void test_access_after_resets() {
 
 // DR-3: many instances fail on alternate slots, stop after one record
 void test_dr3_alternate_slots() {
-  auto h = make_harness(1014);
+  auto h = watched_harness(1014);
   arm(*h, 4000000);
   std::vector<uint32_t> even;
   std::vector<uint32_t> odd;
@@ -1607,7 +1435,7 @@ void test_dr3_alternate_slots() {
 
 // Garbage on three instances, stop after every record
 void test_garbage_stop() {
-  auto h = make_harness(1015);
+  auto h = watched_harness(1015);
   arm(*h, 8000000);
   const std::vector<uint32_t> insts = {2, 3, 6};
   uint32_t sel = 0;
@@ -1635,7 +1463,7 @@ void test_garbage_stop() {
 
 // Garbage in count mode until FAIL_COUNT and LOG_OVERFLOW saturate
 void test_garbage_saturation() {
-  auto h = make_harness(1016);
+  auto h = watched_harness(1016);
   arm(*h, 4000000);
   const std::vector<uint32_t> insts = {2, 3, 6};
   uint32_t sel = 0;
@@ -1666,11 +1494,11 @@ void test_count_mode_no_wait() {
   const std::vector<uint64_t> program = {element(false, false, kLinear, 0, {kW0}),
                                          element(false, false, kLinear, 0, {kR0, kR0}),
                                          element(true, false, kLinear, 0, {kR0}), end()};
-  auto clean = make_harness(1018);
+  auto clean = watched_harness(1018);
   arm(*clean, 400000);
   const HostRun reference =
       run_compared(*clean, make_config(*clean, kSrcUcode, 0x1, program), "clean count mode");
-  auto h = make_harness(1019);
+  auto h = watched_harness(1019);
   arm(*h, 400000);
   h->mem(0).add_fault("GARBAGE");
   const HostRun run = run_compared(*h, make_config(*h, kSrcUcode, 0x1, program), "garbage count mode");
@@ -1683,7 +1511,7 @@ void test_count_mode_no_wait() {
 
 // March C- targets with a few fails logged in count mode
 void test_targets_with_fails() {
-  auto h = make_harness(1017);
+  auto h = watched_harness(1017);
   arm(*h, 2000000);
   for (const uint32_t word : {5u, 1000u, 4095u}) h->mem(0).add_fault(saf(word, word % 32));
   h->mem(1).add_fault(saf(77, 9));
@@ -1705,27 +1533,8 @@ void test_targets_with_fails() {
 }
 
 // OpenOCD reads a record over remote_bitbang from a stopped run
-
-std::string read_text(const std::string& path) {
-  std::ifstream file(path);
-  std::stringstream text;
-  text << file.rdbuf();
-  return text.str();
-}
-
-bool find_fields(const std::string& text, const std::string& key, std::vector<uint64_t>& values) {
-  const size_t position = text.find(key + " ");
-  if (position == std::string::npos) return false;
-  const size_t begin = position + key.size() + 1;
-  const size_t end = text.find('\n', begin);
-  std::istringstream line(text.substr(begin, end == std::string::npos ? std::string::npos : end - begin));
-  std::string token;
-  while (line >> token) values.push_back(std::stoull(token, nullptr, 16));
-  return values.size() == 2;
-}
-
 void test_openocd(const std::string& config_file, const std::string& log_file) {
-  auto h = make_harness(1018);
+  auto h = watched_harness(1018);
   arm(*h, 200000000ull);
   h->mem(4).add_fault(saf(33, 50));
   h->mem(4).add_fault(saf(34, 3));
@@ -1736,48 +1545,17 @@ void test_openocd(const std::string& config_file, const std::string& log_file) {
   check(!h->start(spec_of(config, 100000)), "START refused");
   check(h->run_until([&] { return h->irq(); }, 100000), "no stop");
 
-  const int port = h->bitbang_listen(0);
-  check(port > 0, "cannot listen on 127.0.0.1");
-  if (port <= 0) return;
-  const pid_t child = fork();
-  if (child == 0) {
-    FILE* out = std::freopen(log_file.c_str(), "w", stdout);
-    if (out) dup2(fileno(stdout), STDERR_FILENO);
-    const std::string port_command = "set CMB_PORT " + std::to_string(port);
-    execlp("openocd", "openocd", "-c", port_command.c_str(), "-f", config_file.c_str(),
-           static_cast<char*>(nullptr));
-    std::printf("openocd could not be started\n");
-    _exit(127);
-  }
-  check(child > 0, "fork failed");
-  if (child <= 0) return;
-  int status = 0;
-  bool exited = false;
-  const bool quit = h->bitbang_serve(120.0, 100000000ull, [&] {
-    exited = waitpid(child, &status, WNOHANG) == child;
-    return !exited;
-  });
-  for (int k = 0; k < 100 && !exited; ++k) {
-    exited = waitpid(child, &status, WNOHANG) == child;
-    if (!exited) std::this_thread::sleep_for(std::chrono::milliseconds(100));
-  }
-  if (!exited) {
-    kill(child, SIGKILL);
-    waitpid(child, &status, 0);
-  }
-  const std::string text = read_text(log_file);
-  check(exited && WIFEXITED(status) && WEXITSTATUS(status) == 0,
-        "openocd missing or failed (exit %d), log in %s",
-        WIFEXITED(status) ? WEXITSTATUS(status) : -1, log_file.c_str());
-  check(quit, "remote_bitbang client did not quit");
-  std::vector<uint64_t> count;
-  check(find_fields(text, "CMB LOG_COUNT", count) && count[0] == 1 && (count[1] & 0x1F) == 0x1,
+  const OpenOcdRun run = run_openocd(*h, config_file, log_file, 100000000ull);
+  if (!run.started) return;
+  const std::string& text = run.log;
+  const std::vector<uint64_t> count = hex_after(text, "CMB LOG_COUNT ");
+  check(count.size() == 2 && count[0] == 1 && (count[1] & 0x1F) == 0x1,
         "LOG_COUNT over OpenOCD missing or not 1");
   LogWords words{};
   bool complete = true;
   for (int w = 0; w < 8; ++w) {
-    std::vector<uint64_t> fields;
-    const bool found = find_fields(text, "CMB LOG_REC0 " + std::to_string(w), fields);
+    const std::vector<uint64_t> fields = hex_after(text, "CMB LOG_REC0 " + std::to_string(w) + " ");
+    const bool found = fields.size() == 2;
     complete &= found && (fields[1] & 0x1F) == 0x1;
     if (found) words[w] = static_cast<uint32_t>(fields[0]);
   }
@@ -1804,7 +1582,7 @@ void test_openocd(const std::string& config_file, const std::string& log_file) {
 // One stop with a second instance in the group, for every instance of the build. The
 // slots around the stop must reach every member in the same cycle, as in a straight run.
 void test_stop_alignment() {
-  auto h = make_harness(1020);
+  auto h = watched_harness(1020);
   Recorder recorder;
   recorder.attach(*h);
   const uint32_t failing = h->num_inst() == 8 ? 6 : 1;
@@ -1831,7 +1609,7 @@ void test_stop_alignment() {
 // the read data of all members returns in the same cycle. Linear up over a group of read
 // latencies 1, 2 and 3 puts address index k of every member in the same slot.
 void test_port_alignment() {
-  auto h = make_harness(1021);
+  auto h = watched_harness(1021);
   arm(*h, 400000);
   Recorder recorder;
   recorder.attach(*h);
@@ -1876,7 +1654,7 @@ void test_port_alignment() {
 // BUILD WITHOUT DIAGNOSTICS
 
 void test_lean_absent() {
-  auto h = make_harness(1019);
+  auto h = watched_harness(1019);
   arm(*h, 20000000);
   check(!h->has_diag(), "build has diagnostics");
   const Master via = h->master;
@@ -1915,17 +1693,11 @@ void test_lean_absent() {
 // SUITE
 
 int main(int argc, char** argv) {
-  std::string config = CMB_TOP_TEST_DIR "/cmb_openocd_log.cfg";
-  std::string log = "openocd_diag.log";
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    if (argument == "--openocd-cfg" && k + 1 < argc) config = argv[++k];
-    else if (argument == "--openocd-log" && k + 1 < argc) log = argv[++k];
-    else if (argument[0] != '+') selected.push_back(argument);
-  }
+  Arguments arguments(argc, argv);
+  const std::string config = arguments.option("--openocd-cfg", CMB_TOP_TEST_DIR "/cmb_openocd_log.cfg");
+  const std::string log = arguments.option("--openocd-log", "openocd_diag.log");
 
-  std::vector<std::pair<std::string, std::function<void()>>> tests = {
+  const std::vector<Case> cases = {
       {"t1_no_hold", test_t1_no_hold},
       {"t2_garbage_stop_one", test_t2_garbage_stop_one},
       {"t3_log_one_short", [] { test_t3_log_one_short({7}); }},
@@ -1952,48 +1724,27 @@ int main(int argc, char** argv) {
       {"lean_absent", test_lean_absent},
   };
   // Replay maps: replay_a is 0 to 99, replay_b 100 to 199, replay_max 0 to 49
-  auto add_maps = [&](const std::string& group, int first, int count) {
-    const bool all = std::find(selected.begin(), selected.end(), group) != selected.end();
+  auto maps = [](const char* prefix, int first, int count) {
+    std::vector<Case> group;
     for (int map = first; map < first + count; ++map) {
       char name[40];
-      std::snprintf(name, sizeof name, "%s_%03d", group == "replay_max" ? "replay_max" : "replay", map);
-      const bool named = std::find(selected.begin(), selected.end(), name) != selected.end();
-      if (!all && !named) continue;
-      tests.push_back({name, [map] { test_replay_map(map); }});
-      if (!named) selected.push_back(name);
+      std::snprintf(name, sizeof name, "%s_%03d", prefix, map);
+      group.push_back({name, [map] { test_replay_map(map); }});
     }
+    return group;
   };
-  add_maps("replay_a", 0, 100);
-  add_maps("replay_b", 100, 100);
-  add_maps("replay_max", 0, 50);
+  const std::vector<CaseGroup> groups = {{"replay_a", maps("replay", 0, 100)},
+                                         {"replay_b", maps("replay", 100, 100)},
+                                         {"replay_max", maps("replay_max", 0, 50)}};
 
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : tests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.first) == selected.end()) {
-      continue;
-    }
-    Context context;
-    context.name = test.first;
-    current = &context;
-    case_assertions = 0;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-      if (test.first.rfind("replay_", 0) == 0) replay_bench().h.reset();
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
+  // A watchdog leaves the shared replay harness in mid-run, so the next map starts a new one
+  CaseHooks hooks;
+  hooks.before = [] { case_assertions = 0; };
+  hooks.after = [] {
     check(case_assertions == 0, "%llu assertion errors", static_cast<unsigned long long>(case_assertions));
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(), seconds);
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  };
+  hooks.watchdog = [](const std::string& name) {
+    if (name.rfind("replay_", 0) == 0) replay_bench().h.reset();
+  };
+  return run_selected(arguments.names(), cases, groups, hooks);
 }

@@ -1,53 +1,35 @@
 #include <algorithm>
-#include <chrono>
-#include <cstdarg>
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <memory>
 #include <set>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "cmb_fuse_image.h"
 #include "cmb_harness.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
 // REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kRaStatus = 0x060;
-constexpr uint32_t kRaVerdictLo = 0x061;
-constexpr uint32_t kChainCtrl = 0x070;
-constexpr uint32_t kFuseCmd = 0x0C0;
-constexpr uint32_t kFuseStatus = 0x0C1;
-constexpr uint32_t kFuseRetry = 0x0C2;
 constexpr uint32_t kFuseSense = 0x0C3;
 constexpr uint32_t kFusePulse = 0x0C4;
 constexpr uint32_t kFuseAddr = 0x0C5;
 constexpr uint32_t kFuseRdata = 0x0C6;
 constexpr uint32_t kFuseRcheck = 0x0C7;
 constexpr uint32_t kFuseImage = 0x0C8;
-constexpr uint32_t kRepairWord = 0x200;
 
 // FIELDS
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kStFuseBusy = 1u << 18;
-constexpr uint32_t kStRepairValid = 1u << 19;
-constexpr uint32_t kIrqFuse = 1u << 3;
-constexpr uint32_t kCapture = 1u << 0;
+constexpr uint32_t kCmdLoad = 1u << 0;
+constexpr uint32_t kCmdProgram = 1u << 1;
+constexpr uint32_t kCmdRecover = 1u << 2;
+constexpr uint32_t kCmdRead = 1u << 3;
 
-constexpr uint32_t kLoad = 1u << 0;
-constexpr uint32_t kProgram = 1u << 1;
-constexpr uint32_t kRecover = 1u << 2;
-constexpr uint32_t kRead = 1u << 3;
-
-constexpr uint32_t kFsBusy = 1u << 0;
 constexpr uint32_t kFsPending = 1u << 1;
 constexpr uint32_t kFsBlank = 1u << 2;
 constexpr uint32_t kFsCorrupt = 1u << 3;
@@ -59,59 +41,7 @@ uint32_t result_of(uint32_t status) { return (status >> 12) & 0x7; }
 
 enum Result : uint32_t { kResNone, kResOk, kResNothing, kResNoRoom, kResVerify, kResCorrupt };
 
-// Reset values of the fuse timing registers
-constexpr uint32_t kSenseReset = 8;
-constexpr uint32_t kPulseReset = 450;
-constexpr uint32_t kRetryReset = 0x0303;
-
-constexpr uint32_t kMarchCm = 1;  // MODE: one built-in algorithm, March C-
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-constexpr int kPrintedFailures = 40;
-uint64_t case_cycles = 0;  // i_clk cycles of the last bench
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[640];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= kPrintedFailures) {
-    std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-  } else if (current->failures == kPrintedFailures + 1) {
-    std::printf("  FAIL %s: further failures of this case are counted only\n",
-                current->name.c_str());
-  }
-}
-
-void note(const char* format, ...) {
-  char text[640];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-class WatchdogExpired : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-uint64_t splitmix(uint64_t& state) {
-  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
+constexpr uint32_t kRetryReset = 0x0303;  // FUSE_RETRY at reset
 
 std::string repair_text(const RepairWord& word) {
   const Bits packed = word.packed();
@@ -131,10 +61,8 @@ class Bench {
     for (int i = 0; i < harness.num_inst(); ++i) {
       spares.push_back({harness.shape(i).spare_rows, harness.shape(i).spare_cols});
     }
-    const uint64_t limit = watchdog_cycles;
-    harness.add_monitor([limit](Harness& edge) {
-      if (edge.cycle() > limit) throw WatchdogExpired("cycle limit " + std::to_string(limit));
-    });
+    watchdog_ = watchdog_cycles;
+    add_watchdog(harness, &watchdog_);
     last_repair_.resize(harness.num_inst());
     harness.add_monitor([this](Harness& edge) {
       bool changed = false;
@@ -148,8 +76,8 @@ class Bench {
     // Start from reset with the macro model at the reset timing
     harness.clock(4);
     fuse().clear();
-    fuse().sense_cycles = kSenseReset;
-    fuse().pulse_cycles = kPulseReset;
+    fuse().sense_cycles = kFuseSenseReset;
+    fuse().pulse_cycles = kFusePulseReset;
     harness.reset_all();
     wait_idle();
     repair_changes.clear();
@@ -169,21 +97,9 @@ class Bench {
 
   FuseBfm& fuse() { return h->fuse(); }
 
-  uint32_t rd(uint32_t addr) {
-    const RegResult result = h->reg(Master::kApb, false, addr);
-    check(result.ok(), "read 0x%03x refused", addr);
-    return result.rdata;
-  }
-
-  void wr(uint32_t addr, uint32_t data) {
-    const RegResult result = h->reg(Master::kApb, true, addr, data);
-    check(result.ok(), "write 0x%03x = 0x%x refused", addr, data);
-  }
-
-  bool refused(uint32_t addr, uint32_t data) {
-    const RegResult result = h->reg(Master::kApb, true, addr, data);
-    return result.done && result.error;
-  }
+  uint32_t rd(uint32_t addr) { return read_ok(*h, Master::kApb, addr); }
+  void wr(uint32_t addr, uint32_t data) { write_ok(*h, Master::kApb, addr, data); }
+  bool refused(uint32_t addr, uint32_t data) { return write_refused(*h, Master::kApb, addr, data); }
 
   void timing(uint32_t sense, uint32_t pulse, uint32_t retry) {
     wr(kFuseSense, sense);
@@ -234,8 +150,8 @@ class Bench {
 
   // Timing registers and macro model back at their reset values
   void reset_timing() {
-    fuse().sense_cycles = kSenseReset;
-    fuse().pulse_cycles = kPulseReset;
+    fuse().sense_cycles = kFuseSenseReset;
+    fuse().pulse_cycles = kFusePulseReset;
     retry_ = kRetryReset;
   }
 
@@ -336,7 +252,7 @@ class Bench {
     const std::vector<RepairWord> before = applied();
     const bool valid = h->repair_valid();
     const size_t changes = repair_changes.size();
-    check(command(kLoad), "%s: LOAD refused", label.c_str());
+    check(command(kCmdLoad), "%s: LOAD refused", label.c_str());
     check_load(model, before, valid, false, changes, label);
     return model;
   }
@@ -345,7 +261,7 @@ class Bench {
   // are noted, because only PROGRAM states that it pulses target bits at 0.
   bool recover(uint32_t* status) {
     const uint64_t redundant = fuse().redundant_pulses;
-    const bool accepted = command(kRecover, status);
+    const bool accepted = command(kCmdRecover, status);
     if (fuse().redundant_pulses != redundant) {
       note("RECOVER pulsed %llu bits that were already set",
            static_cast<unsigned long long>(fuse().redundant_pulses - redundant));
@@ -385,16 +301,13 @@ class Bench {
   uint32_t verdict(int inst) { return (rd(kRaVerdictLo) >> (2 * inst)) & 3u; }
 
   RepairWord repair_word(int inst) {
-    Bits packed;
-    const uint32_t w0 = rd(kRepairWord + 4 * inst);
-    const uint32_t w1 = rd(kRepairWord + 4 * inst + 1);
-    const uint32_t w2 = rd(kRepairWord + 4 * inst + 2);
-    packed.w[0] = uint64_t(w0) | (uint64_t(w1) << 32);
-    packed.w[1] = w2 & 0x3FFFFFFF;
-    return RepairWord::from_packed(packed);
+    std::array<uint32_t, 3> words{};
+    for (uint32_t w = 0; w < 3; ++w) words[w] = rd(kRepairWord + 4 * inst + w);
+    return word_from(words);
   }
 
  private:
+  uint64_t watchdog_ = 0;
   std::vector<RepairWord> last_repair_;
   uint32_t retry_ = kRetryReset;
   uint64_t reported_violations_ = 0;
@@ -968,7 +881,7 @@ void test_retry_attempts() {
     bench.fuse().array = test.image.raw;
     bench.fuse().read_errors[test.image.starts[1] + 1] = {0x3, c.bad_reads};
     const size_t changes = bench.repair_changes.size();
-    check(bench.command(kLoad), "LOAD refused");
+    check(bench.command(kCmdLoad), "LOAD refused");
     const uint32_t status = bench.rd(kFuseStatus);
     const bool good = c.bad_reads <= c.retry;
     const uint32_t attempts = std::min(c.bad_reads, c.retry) + 1;
@@ -1043,7 +956,7 @@ void test_read_command() {
       bench.wr(kFuseAddr, addr);
       const uint64_t reads = bench.fuse().sense_reads;
       uint32_t status = 0;
-      check(bench.command(kRead, &status), "READ refused");
+      check(bench.command(kCmdRead, &status), "READ refused");
       const uint32_t rdata = bench.rd(kFuseRdata);
       const uint32_t rcheck = bench.rd(kFuseRcheck);
       const fuse::Decoded decoded = fuse::decode(raw);
@@ -1118,32 +1031,6 @@ void test_resets_during_load() {
   }
 }
 
-void functional_write(Harness& h, int inst, uint32_t addr, const Bits& data) {
-  FnDrive& fn = h.fn(inst);
-  fn.ce = true;
-  fn.we = true;
-  fn.addr = addr;
-  fn.wdata = data;
-  fn.wmask = Bits::ones(static_cast<int>(h.shape(inst).width));
-  h.clock(1);
-  fn.ce = false;
-  fn.we = false;
-  h.clock(1);
-}
-
-Bits functional_read(Harness& h, int inst, uint32_t addr) {
-  FnDrive& fn = h.fn(inst);
-  fn.ce = true;
-  fn.we = false;
-  fn.addr = addr;
-  h.clock(1);
-  fn.ce = false;
-  h.clock(h.shape(inst).read_lat);
-  const Bits read = h.fn_rdata(inst) & Bits::ones(static_cast<int>(h.shape(inst).width));
-  h.clock(1);
-  return read;
-}
-
 // DR-8: i_rst_n alone keeps the applied repair under functional traffic
 void test_core_reset_keeps_repair() {
   Bench bench(12, 2000000);
@@ -1210,13 +1097,13 @@ void test_first_access_after_reset() {
   // i_por_n
   h.set_por_n(false);
   h.clock(4);
-  bench.fuse().sense_cycles = kSenseReset;
+  bench.fuse().sense_cycles = kFuseSenseReset;
   h.set_por_n(true);
   const size_t status_index = h.apb().post({false, kStatus});
   const size_t start_index = h.apb().post({true, kCtrl, kStart});
   const size_t chain_index = h.apb().post({true, kChainCtrl, kCapture});
-  const size_t load_index = h.apb().post({true, kFuseCmd, kLoad});
-  const size_t read_index = h.apb().post({true, kFuseCmd, kRead});
+  const size_t load_index = h.apb().post({true, kFuseCmd, kCmdLoad});
+  const size_t read_index = h.apb().post({true, kFuseCmd, kCmdRead});
   h.apb().wait_idle();
   const auto& results = h.apb().results();
   check(results[status_index].rdata & kStFuseBusy,
@@ -1228,7 +1115,7 @@ void test_first_access_after_reset() {
   check(!h.busy(), "a run started during the power-on load");
   bench.wait_idle();
   bench.check_load(model, {}, false, true, 0, "power-on after the first access");
-  check(!bench.refused(kFuseCmd, kRead), "READ refused after the load");
+  check(!bench.refused(kFuseCmd, kCmdRead), "READ refused after the load");
   bench.wait_idle();
   bench.check_irq("READ after the load");
 
@@ -1258,9 +1145,9 @@ void test_refusals_irq() {
   bench.wr(kIrqEn, kIrqFuse);
   check(!h.irq(), "o_irq with IRQ_STATUS.fuse clear");
   bench.fuse().array = random_image(h, 2, 0x12E).image.raw;
-  check(!bench.refused(kFuseCmd, kLoad), "LOAD refused");
-  check(bench.refused(kFuseCmd, kLoad), "LOAD accepted while a LOAD runs");
-  check(bench.refused(kFuseCmd, kRead), "READ accepted while a LOAD runs");
+  check(!bench.refused(kFuseCmd, kCmdLoad), "LOAD refused");
+  check(bench.refused(kFuseCmd, kCmdLoad), "LOAD accepted while a LOAD runs");
+  check(bench.refused(kFuseCmd, kCmdRead), "READ accepted while a LOAD runs");
   check(bench.refused(kCtrl, kStart), "START accepted while a LOAD runs");
   check(bench.refused(kChainCtrl, kCapture), "CAPTURE accepted while a LOAD runs");
   check(bench.rd(kStatus) & kStFuseBusy, "STATUS.fuse_busy clear while a LOAD runs");
@@ -1276,7 +1163,7 @@ void test_refusals_irq() {
   check(!h.start(spec), "START refused");
   h.clock(50);
   check(h.busy(), "run not busy");
-  for (const uint32_t command : {kLoad, kProgram, kRecover, kRead}) {
+  for (const uint32_t command : {kCmdLoad, kCmdProgram, kCmdRecover, kCmdRead}) {
     check(bench.refused(kFuseCmd, command), "fuse command 0x%x accepted while a run is busy",
           command);
   }
@@ -1431,7 +1318,7 @@ void test_program_refused() {
   bench.timing(2, 2, 0);
   bench.check_irq("power-on load");
   check(!(bench.rd(kRaStatus) & 1u), "RA_STATUS.valid set after reset");
-  check(bench.refused(kFuseCmd, kProgram), "PROGRAM accepted with RA_STATUS.valid clear");
+  check(bench.refused(kFuseCmd, kCmdProgram), "PROGRAM accepted with RA_STATUS.valid clear");
   bench.h->clock(200);
   check(bench.fuse().pulses == 0 && bench.fuse().array == fuse::Array{}, "refused PROGRAM pulsed");
   check(!(bench.rd(kIrqStatus) & kIrqFuse), "refused PROGRAM set IRQ_STATUS.fuse");
@@ -1451,7 +1338,7 @@ void test_program_sessions() {
   const std::vector<fuse::Record> sort =
       analyze_and_check(bench, sort_faults, selected, "wafer sort");
   uint32_t status = 0;
-  check(bench.command(kProgram, &status), "wafer sort PROGRAM refused");
+  check(bench.command(kCmdProgram, &status), "wafer sort PROGRAM refused");
   check(result_of(status) == kResOk, "wafer sort PROGRAM result %u", result_of(status));
   check((bench.rd(kFuseImage) & 0x1FF) == 0, "FUSE_IMAGE end after the first scan");
   bench.check_irq("wafer sort PROGRAM");
@@ -1476,7 +1363,7 @@ void test_program_sessions() {
   check(final.size() == 2 && final[0].inst == 1 && final[0].repair.rows[0].en &&
             final[0].repair.rows[0].addr == sort[0].repair.rows[0].addr,
         "final test records do not keep the wafer sort spare of instance 1");
-  check(bench.command(kProgram, &status), "final test PROGRAM refused");
+  check(bench.command(kCmdProgram, &status), "final test PROGRAM refused");
   check(result_of(status) == kResOk, "final test PROGRAM result %u", result_of(status));
   const uint32_t start = fuse::segment_length(sort.size());
   check((bench.rd(kFuseImage) & 0x1FF) == start, "FUSE_IMAGE end after the second scan");
@@ -1495,7 +1382,7 @@ void test_program_sessions() {
     check(bench.verdict(i) == 0, "instance %d not clean after repair (verdict %u)", i,
           bench.verdict(i));
   }
-  check(bench.command(kProgram, &status) && result_of(status) == kResNothing,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResNothing,
         "PROGRAM after a clean run: result %u", result_of(status));
   bench.check_irq("PROGRAM with nothing to do");
   bench.check_port("sessions");
@@ -1510,7 +1397,7 @@ void test_program_results() {
 
   // Nothing to do
   bench.run_analysis(1u << 6);
-  check(bench.command(kProgram, &status) && result_of(status) == kResNothing,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResNothing,
         "clean run: PROGRAM result %u", result_of(status));
   check(bench.fuse().pulses == 0, "PROGRAM with nothing to do pulsed");
   bench.check_irq("nothing to do");
@@ -1536,7 +1423,7 @@ void test_program_results() {
     const uint64_t pulses = bench.fuse().pulses;
     const std::vector<fuse::Record> expected =
         analyze_and_check(bench, {fault}, 1u << 6, "no room");
-    check(bench.command(kProgram, &status), "PROGRAM refused");
+    check(bench.command(kCmdProgram, &status), "PROGRAM refused");
     const uint32_t result = end == 250 ? kResNoRoom : kResOk;
     check(result_of(status) == result, "image end %u: PROGRAM result %u, expected %u", end,
           result_of(status), result);
@@ -1555,7 +1442,7 @@ void test_program_results() {
   bench.fuse().array = corrupt;
   const uint64_t pulses = bench.fuse().pulses;
   analyze_and_check(bench, {fault}, 1u << 6, "corrupt image");
-  check(bench.command(kProgram, &status) && result_of(status) == kResCorrupt,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResCorrupt,
         "PROGRAM on a corrupt image: result %u", result_of(status));
   bench.check_irq("PROGRAM on a corrupt image");
   check(bench.recover(&status), "RECOVER refused");
@@ -1592,7 +1479,7 @@ void test_program_weak_stray() {
   const std::vector<uint32_t> data = fuse::segment_data(records);
   bench.fuse().weak[{start, static_cast<uint32_t>(set_bits(data[0])[0])}] = 4;
   bench.fuse().weak[{start + 6, static_cast<uint32_t>(set_bits(data[6])[1])}] = 2;
-  check(bench.command(kProgram, &status) && result_of(status) == kResOk,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResOk,
         "weak bits within FUSE_RETRY: result %u", result_of(status));
   check(bench.fuse().pulses == ones_in(data) + 4, "weak bits: %llu pulses, expected %u",
         static_cast<unsigned long long>(bench.fuse().pulses), ones_in(data) + 4);
@@ -1610,7 +1497,7 @@ void test_program_weak_stray() {
   const std::vector<uint32_t> failing_data = fuse::segment_data(failing);
   bench.fuse().weak[{start + 2, static_cast<uint32_t>(set_bits(failing_data[2])[0])}] = 5;
   const uint64_t pulses_before = bench.fuse().pulses;
-  check(bench.command(kProgram, &status) && result_of(status) == kResVerify,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResVerify,
         "weak bit beyond FUSE_RETRY: result %u", result_of(status));
   const uint64_t expected_pulses = ones_in({failing_data[0], failing_data[1], failing_data[2]}) + 1;
   check(bench.fuse().pulses - pulses_before == expected_pulses,
@@ -1627,7 +1514,7 @@ void test_program_weak_stray() {
   start += static_cast<uint32_t>(failing_data.size());
   const std::vector<fuse::Record> retried =
       analyze_and_check(bench, {second}, 1u << 6, "after verify failed");
-  check(bench.command(kProgram, &status) && result_of(status) == kResOk,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResOk,
         "PROGRAM after verify failed: result %u", result_of(status));
   check_segment(bench, start, retried, "segment after the failed one");
   bench.check_irq("PROGRAM after verify failed");
@@ -1648,7 +1535,7 @@ void test_program_weak_stray() {
       static_cast<uint32_t>(clear_bit(stray_data[0]));
   bench.fuse().weak[{start, static_cast<uint32_t>(header_bits.back())}] = 2;
   const uint64_t pulses = bench.fuse().pulses;
-  check(bench.command(kProgram, &status) && result_of(status) == kResVerify,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResVerify,
         "stray bit with a weak bit: result %u", result_of(status));
   check(bench.fuse().pulses - pulses == header_bits.size(),
         "stray bit: %llu pulses on the header, expected %zu and no re-pulse",
@@ -1669,7 +1556,7 @@ void test_program_weak_stray() {
   ++start;
   const std::vector<fuse::Record> recovered =
       analyze_and_check(bench, {third}, 1u << 3, "after RECOVER");
-  check(bench.command(kProgram, &status) && result_of(status) == kResOk,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResOk,
         "PROGRAM after RECOVER: result %u", result_of(status));
   check_segment(bench, start, recovered, "segment after RECOVER");
   bench.check_irq("PROGRAM after RECOVER");
@@ -1690,7 +1577,7 @@ void test_program_weak_stray() {
   const int stray_bit = clear_bit(crc);
   bench.fuse().array[crc_word] = uint64_t(1) << stray_bit;
   bench.fuse().weak[{crc_word, static_cast<uint32_t>(set_bits(crc)[0])}] = 3;
-  check(bench.command(kProgram, &status) && result_of(status) == kResOk,
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResOk,
         "stray bit already in the CRC word: result %u", result_of(status));
   check(bench.fuse().array[crc_word] == (fuse::encode(crc) | (uint64_t(1) << stray_bit)),
         "CRC word %s", fuse::hex_word(bench.fuse().array[crc_word]).c_str());
@@ -1718,7 +1605,7 @@ void test_load_during_search() {
   check(!h.start(spec), "START refused");
   check(h.run_until([&] { return h.busy(); }, 1000), "run did not start");
   check(h.run_until([&] { return h.done() && !h.busy(); }, 400000), "run did not end");
-  const size_t load_index = h.apb().post({true, kFuseCmd, kLoad});
+  const size_t load_index = h.apb().post({true, kFuseCmd, kCmdLoad});
   const size_t ra_index = h.apb().post({false, kRaStatus});
   h.apb().wait_idle();
   const bool searching = (h.apb().results()[ra_index].rdata >> 1) & 1u;
@@ -1756,7 +1643,7 @@ void test_program_void_append() {
   bench.fuse().array = base.image.raw;
   bench.fuse().array[base.image.end] = uint64_t(1) << outside;
   uint32_t status = 0;
-  check(bench.command(kProgram, &status) && result_of(status) == kResOk, "PROGRAM result %u",
+  check(bench.command(kCmdProgram, &status) && result_of(status) == kResOk, "PROGRAM result %u",
         result_of(status));
   check(bench.fuse().array[base.image.end] == fuse::kWordMask, "append position %u not voided: %s",
         base.image.end, fuse::hex_word(bench.fuse().array[base.image.end]).c_str());
@@ -1804,7 +1691,7 @@ void test_program_cut(bool power) {
     bench.load_and_check(base.image.raw, "base image");
     analyze_and_check(bench, {fault}, 1u << 6, "before the cut");
     bench.fuse().pulses = 0;
-    check(!bench.refused(kFuseCmd, kProgram), "PROGRAM refused");
+    check(!bench.refused(kFuseCmd, kCmdProgram), "PROGRAM refused");
     h.run_until([&] { return bench.fuse().pulses >= k; }, 200000);
     if (power) {
       h.set_por_n(false);
@@ -1906,7 +1793,7 @@ void test_program_cut(bool power) {
     const fuse::LoadResult after = bench.load_and_check(recovered, label + ", after RECOVER");
     analyze_and_check(bench, {fault}, 1u << 6, label + ", next run");
     const bool covered = !after.corrupt() && after.applied[6] == records[0].repair;
-    check(bench.command(kProgram, &status), "%s: later PROGRAM refused", label.c_str());
+    check(bench.command(kCmdProgram, &status), "%s: later PROGRAM refused", label.c_str());
     const uint32_t expected = after.corrupt() ? kResCorrupt : (covered ? kResNothing : kResOk);
     check(result_of(status) == expected, "%s: later PROGRAM result %u, expected %u", label.c_str(),
           result_of(status), expected);
@@ -1950,7 +1837,7 @@ void test_program_cut_recoverable() {
 // SUITE
 
 int main(int argc, char** argv) {
-  const std::vector<std::pair<std::string, std::function<void()>>> load_tests = {
+  const std::vector<Case> load_tests = {
       {"macro_model", test_macro_model},
       {"por_blank", test_por_blank},
       {"all_ones", test_all_ones},
@@ -1967,7 +1854,7 @@ int main(int argc, char** argv) {
       {"first_access_after_reset", test_first_access_after_reset},
       {"refusals_irq", test_refusals_irq},
   };
-  const std::vector<std::pair<std::string, std::function<void()>>> program_tests = {
+  const std::vector<Case> program_tests = {
       {"program_refused", test_program_refused},
       {"program_sessions", test_program_sessions},
       {"program_results", test_program_results},
@@ -1975,72 +1862,12 @@ int main(int argc, char** argv) {
       {"program_void_append", test_program_void_append},
       {"load_during_search", test_load_during_search},
   };
-  const std::vector<std::pair<std::string, std::function<void()>>> cut_tests = {
+  const std::vector<Case> cut_tests = {
       {"program_cut_power", [] { test_program_cut(true); }},
       {"program_cut_core_reset", [] { test_program_cut(false); }},
       {"program_cut_recoverable", test_program_cut_recoverable},
   };
-  const std::vector<std::pair<std::string, decltype(load_tests)>> groups = {
+  const std::vector<CaseGroup> groups = {
       {"load", load_tests}, {"program", program_tests}, {"cut", cut_tests}};
-
-  // Groups or single cases from the command line, every case without one
-  std::vector<std::pair<std::string, std::function<void()>>> tests;
-  int unknown = 0;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    bool found = false;
-    for (const auto& group : groups) {
-      if (group.first == argument) {
-        tests.insert(tests.end(), group.second.begin(), group.second.end());
-        found = true;
-      }
-      for (const auto& test : group.second) {
-        if (test.first == argument) {
-          tests.push_back(test);
-          found = true;
-        }
-      }
-    }
-    if (!found) {
-      std::printf("FAIL %s (no such case or group)\n", argument.c_str());
-      ++unknown;
-    }
-  }
-  if (argc <= 1) {
-    for (const auto& group : groups)
-      tests.insert(tests.end(), group.second.begin(), group.second.end());
-  }
-
-  int passed = 0;
-  int failed = unknown;
-  for (const auto& test : tests) {
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("  WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures > kPrintedFailures) {
-      std::printf("  %s: %d failures in all\n", test.first.c_str(), context.failures);
-    }
-    if (context.failures == 0) {
-      ++passed;
-    } else {
-      ++failed;
-    }
-    std::printf("%s %s (%.1f s, %llu cycles)\n", context.failures == 0 ? "PASS" : "FAIL",
-                test.first.c_str(), seconds, static_cast<unsigned long long>(case_cycles));
-    case_cycles = 0;
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), cases_of(groups), groups);
 }

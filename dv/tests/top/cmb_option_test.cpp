@@ -1,11 +1,8 @@
 #include <algorithm>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
 #include <memory>
-#include <stdexcept>
 #include <string>
 #include <type_traits>
 #include <utility>
@@ -14,46 +11,18 @@
 #include "Vcmb_tb_top.h"
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 #include "verilated.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kBuild = 0x001;
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kUcodeLo = 0x00B;
-constexpr uint32_t kLogCount = 0x040;
-constexpr uint32_t kRaStatus = 0x060;
-constexpr uint32_t kFuseRetry = 0x0C2;
-constexpr uint32_t kRomStatus = 0x0E0;
-constexpr uint32_t kMisrPoly = 0x0E1;
-
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kResume = 1u << 2;
-
-constexpr uint32_t kStReady = 1u << 0;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStOverweight = 1u << 16;
-constexpr uint32_t kStRaValid = 1u << 17;
-constexpr uint32_t kStFuseBusy = 1u << 18;
-constexpr uint32_t kStRepairValid = 1u << 19;
-
-constexpr uint32_t kMarchCm = 1;  // src 1, alg 0
-constexpr uint32_t kSrcRom = 3;
+// MODE fields of the options
 constexpr uint32_t kStopEn = 1u << 11;
 constexpr uint32_t kStopN = 0xFu << 12;
 constexpr uint32_t kRetest = 1u << 16;
-
-constexpr int kPortAddrW = 16;
 
 // Default build, BUILD with every option: 8 instances, 1 ROM
 constexpr uint32_t kBuildAll = 0x000F0108;
@@ -75,52 +44,7 @@ const std::vector<Range> kUnmapped[4] = {
     {},
 };
 
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[600];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= 40) std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[600];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-struct WatchdogExpired : std::runtime_error {
-  explicit WatchdogExpired(const std::string& text) : std::runtime_error(text) {}
-};
-
 // PIN ACCESS
-template <typename T>
-std::enable_if_t<std::is_integral_v<T>, uint64_t> pin(const T& signal, int lsb, int width) {
-  const uint64_t mask = width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1;
-  return (static_cast<uint64_t>(signal) >> lsb) & mask;
-}
-
-template <typename T>
-void set_pin(T& signal, int lsb, int width, uint64_t value) {
-  const uint64_t mask = (width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1) << lsb;
-  const uint64_t old = static_cast<uint64_t>(signal);
-  signal = static_cast<T>((old & ~mask) | ((value << lsb) & mask));
-}
-
 template <std::size_t W>
 bool wide_equal(const VlWide<W>& a, const VlWide<W>& b) {
   for (std::size_t k = 0; k < W; ++k) {
@@ -181,24 +105,14 @@ struct Bench {
 
   Bench(uint64_t seed, uint64_t watchdog_cycles) : h(std::make_unique<Harness>(seed)) {
     watchdog = watchdog_cycles;
-    h->add_monitor([this](Harness& harness) {
-      if (harness.cycle() > watchdog) {
-        throw WatchdogExpired("cycle " + std::to_string(harness.cycle()) + " passed the limit " +
-                              std::to_string(watchdog));
-      }
-      watch.sample(harness);
-    });
+    add_watchdog(*h, &watchdog);
+    h->add_monitor([this](Harness& harness) { watch.sample(harness); });
     h->reset_all();
-    assertions_at_reset = h->assertion_errors();
-    if (assertions_at_reset != 0) {
-      note("%llu assertion errors during the reset from random state",
-           static_cast<unsigned long long>(assertions_at_reset));
-    }
+    assertions_at_reset = note_reset_assertions(*h);
   }
 
   ~Bench() {
-    const uint64_t errors = h->assertion_errors() - assertions_at_reset;
-    check(errors == 0, "%llu assertion errors", static_cast<unsigned long long>(errors));
+    check_assertions(*h, assertions_at_reset);
     check(watch.apb_wrong == 0, "%llu cycles with APB outputs not 1, 1, 0",
           static_cast<unsigned long long>(watch.apb_wrong));
     check(watch.repair_wrong == 0, "%llu cycles with o_mem_repair or fuse outputs not 0",
@@ -211,52 +125,6 @@ struct Bench {
 
   Harness& operator*() { return *h; }
 };
-
-// REGISTER ACCESS
-uint32_t read_ok(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  check(result.ok(), "read 0x%03x not ok (err %d met %d core %d done %d)", addr, result.error,
-        result.met_reset, result.core_reset, result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.ok(), "write 0x%08x to 0x%03x not ok (err %d met %d core %d done %d)", data, addr,
-        result.error, result.met_reset, result.core_reset, result.done);
-}
-
-void write_refused(Harness& h, uint32_t addr, uint32_t data, const char* what) {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.done && result.error && !result.core_reset && !result.met_reset,
-        "write 0x%08x to 0x%03x %s not refused (done %d err %d core %d met %d)", data, addr, what,
-        result.done, result.error, result.core_reset, result.met_reset);
-}
-
-bool read_refused(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  return result.done && result.error && !result.core_reset && result.rdata == 0;
-}
-
-// MODEL PREDICTION on copies of the harness memories taken just before START
-RunOutcome predict(Harness& h, const RunSpec& spec) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies;
-  copies.reserve(h.num_inst());
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    copies.push_back(h.mem(i));
-  }
-  std::vector<MemModel*> pointers;
-  for (MemModel& copy : copies) pointers.push_back(&copy);
-  RunConfig config;
-  config.mode = spec.mode;
-  config.inst_sel = spec.inst_sel & h.all_inst_mask();
-  config.step_budget = spec.step_budget;
-  config.toggle_budget = spec.toggle_budget;
-  RefModel model(shapes);
-  return model.run(config, pointers);
-}
 
 // Two faults per instance from a fixed seed: a stuck-at cell that March C- always
 // finds, then a transition, coupling or read disturb fault
@@ -283,14 +151,6 @@ void seeded_faults(Harness& h, uint64_t seed) {
       default: h.mem(i).add_fault("<r/~> " + aggressor); break;
     }
   }
-}
-
-// Presents a functional read on ROM r for one cycle, between two edges
-void present_fn_read(Harness& h, int r, uint32_t addr) {
-  Vcmb_tb_top& dut = h.dut();
-  set_pin(dut.i_fn_rom_ce, r, 1, 1);
-  set_pin(dut.i_fn_rom_addr, r * kPortAddrW, kPortAddrW, addr);
-  dut.eval();
 }
 
 bool rom_passes(Harness& h, int r, uint32_t addr) {
@@ -344,7 +204,7 @@ void test_march(uint64_t seed) {
   int rom_wrong = 0;
   switch (option) {
     case kDiag:
-      write_refused(h, kCtrl, kResume, "(RESUME while busy)");
+      expect_write_refused(h, kCtrl, kResume, "(RESUME while busy)");
       break;
     case kRom:
       // Functional ROM reads pass through while the SRAMs run
@@ -372,7 +232,7 @@ void test_march(uint64_t seed) {
       break;
     }
     default:
-      write_refused(h, kRaStatus, 0, "(RA_STATUS while busy)");
+      expect_write_refused(h, kRaStatus, 0, "(RA_STATUS while busy)");
       break;
   }
   check(h.busy(), "run ended early");
@@ -494,9 +354,9 @@ void test_absent(uint64_t seed) {
       break;
     }
     case kDiag: {
-      write_refused(h, kCtrl, kResume, "(RESUME while idle)");
+      expect_write_refused(h, kCtrl, kResume, "(RESUME while idle)");
       const RunResult run = h.run(kMarchCm, 0x8);
-      write_refused(h, kCtrl, kResume, "(RESUME after a run)");
+      expect_write_refused(h, kCtrl, kResume, "(RESUME after a run)");
       check(!run.timeout && (run.status & kStError) == 0, "March C- STATUS 0x%08x", run.status);
       break;
     }
@@ -506,7 +366,7 @@ void test_absent(uint64_t seed) {
       check(!run.timeout && (run.status & kStError) == 0, "March C- STATUS 0x%08x", run.status);
       write_ok(h, kMode, kSrcRom);
       check(read_ok(h, kMode) == kSrcRom, "MODE.src = ROM test not kept");
-      write_refused(h, kCtrl, kStart, "(START with MODE.src = ROM test)");
+      expect_write_refused(h, kCtrl, kStart, "(START with MODE.src = ROM test)");
       h.clock(50);
       const uint32_t status = read_ok(h, kStatus);
       check(!h.busy() && (status & status_mask(h)) == (run.status & status_mask(h)),
@@ -597,53 +457,10 @@ int main(int argc, char** argv) {
   const std::string variant = kVariantNames[option];
   std::printf("default build without %s\n", variant.c_str() + 3);
 
-  using Case = std::pair<std::string, std::function<void()>>;
   const uint64_t seed = 601 + 10 * static_cast<uint64_t>(option);
-  const std::vector<Case> all = {
+  const std::vector<Case> cases = {
       {variant + "_march", [seed] { test_march(seed); }},
       {variant + "_absent", [seed] { test_absent(seed + 1); }},
   };
-  std::vector<Case> tests;
-  int failed = 0;
-  for (int k = 1; k < argc; ++k) {
-    const std::string name = argv[k];
-    if (name[0] == '+') continue;
-    const auto found =
-        std::find_if(all.begin(), all.end(), [&](const Case& item) { return item.first == name; });
-    if (found == all.end()) {
-      std::printf("FAIL %s (no such case in this build)\n", name.c_str());
-      ++failed;
-    } else {
-      tests.push_back(*found);
-    }
-  }
-  if (tests.empty() && failed == 0) tests = all;
-
-  int passed = 0;
-  for (const Case& test : tests) {
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("  WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) {
-      ++passed;
-      std::printf("PASS %s (%.1f s)\n", test.first.c_str(), seconds);
-    } else {
-      ++failed;
-      std::printf("FAIL %s (%d checks, %.1f s)\n", test.first.c_str(), context.failures, seconds);
-    }
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), cases);
 }

@@ -1,118 +1,46 @@
 #include <algorithm>
 #include <array>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <map>
 #include <memory>
 #include <set>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
 // REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kRunCycles = 0x008;
-constexpr uint32_t kInstFail = 0x009;
-constexpr uint32_t kFailCount = 0x020;
-constexpr uint32_t kRaStatus = 0x060;
-constexpr uint32_t kRaVerdictLo = 0x061;
-constexpr uint32_t kRaVerdictHi = 0x062;
 constexpr uint32_t kRetestVerdictLo = 0x063;
 constexpr uint32_t kRetestVerdictHi = 0x064;
-constexpr uint32_t kChainCtrl = 0x070;
 constexpr uint32_t kChainStatus = 0x071;
 constexpr uint32_t kChainInst = 0x072;
 constexpr uint32_t kChainWord = 0x074;
-constexpr uint32_t kFuseStatus = 0x0C1;
-constexpr uint32_t kRepairWord = 0x200;
 
 // FIELDS
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStRaValid = 1u << 17;
-constexpr uint32_t kStFuseBusy = 1u << 18;
-constexpr uint32_t kStRepairValid = 1u << 19;
 constexpr uint32_t kRaValid = 1u << 0;
 constexpr uint32_t kRaSearching = 1u << 1;
 constexpr uint32_t kRaRetest = 1u << 2;
-constexpr uint32_t kCapture = 1u << 0;
 constexpr uint32_t kShift = 1u << 1;
 constexpr uint32_t kUpdate = 1u << 2;
 constexpr uint32_t kReplace = 1u << 3;
 constexpr uint32_t kChBusy = 1u << 0;
 constexpr uint32_t kChWindow = 1u << 1;
 constexpr uint32_t kChCaptured = 1u << 2;
-constexpr uint32_t kFsBusy = 1u << 0;
 
 constexpr uint32_t kModeMarchCm = 1;         // one built-in algorithm, March C-
 constexpr uint32_t kModeBuiltinSet = 0;      // the whole built-in set
 constexpr uint32_t kModeUcode = 2;           // microcode store
 constexpr uint32_t kModeRetest = 1u << 16;   // repair and retest
 constexpr uint32_t kSegmentBits = 94;        // REPAIR_W
-constexpr uint32_t kFuseSenseReset = 8;
-constexpr uint32_t kFusePulseReset = 450;
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-constexpr int kPrintedFailures = 40;
-uint64_t case_cycles = 0;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= kPrintedFailures) {
-    std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-  } else if (current->failures == kPrintedFailures + 1) {
-    std::printf("  FAIL %s: further failures of this case are counted only\n", current->name.c_str());
-  }
-}
-
-void note(const char* format, ...) {
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-class WatchdogExpired : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-uint64_t splitmix(uint64_t& state) {
-  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
 
 class Random {
  public:
@@ -125,22 +53,7 @@ class Random {
   uint64_t state_;
 };
 
-const char* master_name(Master via) { return via == Master::kTap ? "TAP" : "APB"; }
-
 // REPAIR WORD HELPERS
-std::array<uint32_t, 3> words_of(const RepairWord& word) {
-  const Bits packed = word.packed();
-  return {static_cast<uint32_t>(packed.w[0]), static_cast<uint32_t>(packed.w[0] >> 32),
-          static_cast<uint32_t>(packed.w[1]) & 0x3FFFFFFFu};
-}
-
-RepairWord word_from(const std::array<uint32_t, 3>& words) {
-  Bits packed;
-  packed.w[0] = uint64_t(words[0]) | (uint64_t(words[1]) << 32);
-  packed.w[1] = words[2] & 0x3FFFFFFFu;
-  return RepairWord::from_packed(packed);
-}
-
 std::string text_of(const RepairWord& word) {
   std::string text;
   char item[48];
@@ -327,12 +240,7 @@ class Bench {
   Bench(uint64_t seed, uint64_t watchdog_cycles) : h(std::make_unique<Harness>(seed)) {
     Harness& harness = *h;
     watchdog_ = watchdog_cycles;
-    harness.add_monitor([this](Harness& edge) {
-      if (edge.cycle() > watchdog_) {
-        throw WatchdogExpired("cycle " + std::to_string(edge.cycle()) + " passed the limit " +
-                              std::to_string(watchdog_));
-      }
-    });
+    add_watchdog(harness, &watchdog_);
     last_.resize(harness.num_inst());
     harness.add_monitor([this](Harness& edge) {
       uint32_t changed = 0;
@@ -350,18 +258,14 @@ class Bench {
     harness.clock(4);
     harness.reset_all();
     wait_fuse_idle();
-    const uint64_t errors = harness.assertion_errors();
-    if (errors) note("%llu assertion errors in the first reset from random state",
-        (unsigned long long)errors);
-    assertions_ = errors;
+    assertions_ = note_reset_assertions(harness);
     applied.assign(harness.num_inst(), RepairWord{});
     changes.clear();
   }
 
   ~Bench() {
     case_cycles = h->cycle();
-    const uint64_t errors = h->assertion_errors() - assertions_;
-    if (current && errors) check(false, "%llu assertion errors", (unsigned long long)errors);
+    check_assertions(*h, assertions_);
   }
 
   std::unique_ptr<Harness> h;
@@ -371,25 +275,10 @@ class Bench {
 
   void arm(uint64_t cycles) { watchdog_ = h->cycle() + cycles; }
 
-  // Register access with the outcome checked
-  uint32_t rd(uint32_t addr, Master via = Master::kApb) {
-    const RegResult result = h->reg(via, false, addr);
-    check(result.ok(), "read 0x%03x via %s not ok (done %d err %d met %d core %d timeout %d)", addr,
-          master_name(via), result.done, result.error, result.met_reset, result.core_reset, result.timeout);
-    return result.rdata;
-  }
-
-  void wr(uint32_t addr, uint32_t data, Master via = Master::kApb) {
-    const RegResult result = h->reg(via, true, addr, data);
-    check(result.ok(), "write 0x%03x = 0x%x via %s not ok (done %d err %d met %d core %d timeout %d)", addr,
-          data, master_name(via), result.done, result.error, result.met_reset, result.core_reset,
-          result.timeout);
-  }
-
-  // True when the write completed with an error and no reset was involved
+  uint32_t rd(uint32_t addr, Master via = Master::kApb) { return read_ok(*h, via, addr); }
+  void wr(uint32_t addr, uint32_t data, Master via = Master::kApb) { write_ok(*h, via, addr, data); }
   bool refused(uint32_t addr, uint32_t data, Master via = Master::kApb) {
-    const RegResult result = h->reg(via, true, addr, data);
-    return result.done && result.error && !result.met_reset && !result.core_reset && !result.timeout;
+    return write_refused(*h, via, addr, data);
   }
 
   // APB write that returns the cycle in which PREADY was sampled, or 0 when refused
@@ -1451,32 +1340,6 @@ void test_last_word_down() {
 }
 
 // RESETS
-void functional_write(Harness& h, int inst, uint32_t addr, const Bits& data) {
-  FnDrive& fn = h.fn(inst);
-  fn.ce = true;
-  fn.we = true;
-  fn.addr = addr;
-  fn.wdata = data;
-  fn.wmask = Bits::ones(static_cast<int>(h.shape(inst).width));
-  h.clock(1);
-  fn.ce = false;
-  fn.we = false;
-  h.clock(1);
-}
-
-Bits functional_read(Harness& h, int inst, uint32_t addr) {
-  FnDrive& fn = h.fn(inst);
-  fn.ce = true;
-  fn.we = false;
-  fn.addr = addr;
-  h.clock(1);
-  fn.ce = false;
-  h.clock(h.shape(inst).read_lat);
-  const Bits read = h.fn_rdata(inst) & Bits::ones(static_cast<int>(h.shape(inst).width));
-  h.clock(1);
-  return read;
-}
-
 Bits random_data(Random& random, uint32_t width) {
   Bits data;
   for (int k = 0; k < 3; ++k) data.w[k] = random.next();
@@ -1639,7 +1502,6 @@ void test_resets() {
 }  // namespace
 
 int main(int argc, char** argv) {
-  using Case = std::pair<std::string, std::function<void()>>;
   const std::vector<Case> ra_cases = {
       {"ra_maps_a", [] { test_ra_maps(101, 2, 4); }},
       {"ra_maps_b", [] { test_ra_maps(111, 2, 4); }},
@@ -1663,61 +1525,9 @@ int main(int argc, char** argv) {
   const std::vector<Case> reset_cases = {
       {"resets_repaired_rows", test_resets},
   };
-  const std::vector<std::pair<std::string, std::vector<Case>>> groups = {
+  const std::vector<CaseGroup> groups = {
       {"ra", ra_cases}, {"builtin", builtin_cases}, {"chain", chain_cases}, {"retest", retest_cases},
           {"reset", reset_cases}};
 
-  std::vector<Case> tests;
-  int unknown = 0;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    bool found = false;
-    for (const auto& group : groups) {
-      if (group.first == argument) {
-        tests.insert(tests.end(), group.second.begin(), group.second.end());
-        found = true;
-      }
-      for (const auto& test : group.second) {
-        if (test.first == argument) {
-          tests.push_back(test);
-          found = true;
-        }
-      }
-    }
-    if (!found) {
-      std::printf("FAIL %s (no such case or group)\n", argument.c_str());
-      ++unknown;
-    }
-  }
-  if (argc <= 1) {
-    for (const auto& group : groups) tests.insert(tests.end(), group.second.begin(), group.second.end());
-  }
-
-  int passed = 0;
-  int failed = unknown;
-  for (const auto& test : tests) {
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("  WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures > kPrintedFailures) std::printf("  %s: %d failures in all\n", test.first.c_str(),
-        context.failures);
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s, %llu cycles)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(),
-                seconds, static_cast<unsigned long long>(case_cycles));
-    case_cycles = 0;
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), cases_of(groups), groups);
 }

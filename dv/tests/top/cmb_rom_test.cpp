@@ -1,12 +1,9 @@
 #include <algorithm>
 #include <array>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <iterator>
 #include <memory>
-#include <stdexcept>
 #include <string>
 #include <type_traits>
 #include <utility>
@@ -14,105 +11,26 @@
 
 #include "Vcmb_tb_top.h"
 #include "cmb_harness.h"
+#include "cmb_test_common.h"
 #include "verilated.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
 // REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kUcodeLo = 0x00B;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kFailCount = 0x020;
-constexpr uint32_t kRomStatus = 0x0E0;
-constexpr uint32_t kMisrPoly = 0x0E1;
 constexpr uint32_t kRomSel = 0x0E2;
 constexpr uint32_t kRomSig = 0x0E8;
 constexpr uint32_t kRomExp = 0x0EC;
 
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-
-constexpr uint32_t kStReady = 1u << 0;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-constexpr uint32_t kStFuseBusy = 1u << 18;
 constexpr uint32_t kStRunBits = 0x00000F7F;  // ready to err_code
 
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqError = 1u << 1;
-
-constexpr uint32_t kSrcRom = 3;
-constexpr uint32_t kMarchCm = 1;  // src 1, alg 0
 constexpr uint32_t kPolyReset = 0x04C11DB7;
 constexpr uint32_t kMaxRom = 4;
-constexpr int kPortAddrW = 16;
 constexpr int kPortDataW = 144;
 
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[600];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= 40) std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[600];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-struct WatchdogExpired : std::runtime_error {
-  explicit WatchdogExpired(const std::string& text) : std::runtime_error(text) {}
-};
-
 // PIN ACCESS
-// The ROM buses are plain integers or VlWide words depending on the ROM count.
-template <typename T>
-std::enable_if_t<std::is_integral_v<T>, uint64_t> pin(const T& signal, int lsb, int width) {
-  const uint64_t mask = width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1;
-  return (static_cast<uint64_t>(signal) >> lsb) & mask;
-}
-
-template <std::size_t W>
-uint64_t pin(const VlWide<W>& signal, int lsb, int width) {
-  uint64_t value = 0;
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    value |= uint64_t((signal[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  return value;
-}
-
-template <typename T>
-void set_pin(T& signal, int lsb, int width, uint64_t value) {
-  const uint64_t mask = (width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1) << lsb;
-  const uint64_t old = static_cast<uint64_t>(signal);
-  signal = static_cast<T>((old & ~mask) | ((value << lsb) & mask));
-}
-
 template <std::size_t W>
 DataWord wide_word(const VlWide<W>& signal, int index) {
   DataWord word;
@@ -130,15 +48,6 @@ uint32_t rom_addr(Harness& h, int r) {
 bool rom_test_mode(Harness& h, int r) { return pin(h.dut().o_rom_test_mode, r, 1); }
 DataWord fn_rom_rdata(Harness& h, int r) { return wide_word(h.dut().o_fn_rom_rdata, r); }
 DataWord rom_rdata_in(Harness& h, int r) { return wide_word(h.dut().i_rom_rdata, r); }
-
-// Presents a functional read on ROM r for one cycle. The harness drives the
-// functional ROM inputs to 0 at every edge, so the pins are set between edges.
-void present_fn_read(Harness& h, int r, uint32_t addr) {
-  Vcmb_tb_top& dut = h.dut();
-  set_pin(dut.i_fn_rom_ce, r, 1, 1);
-  set_pin(dut.i_fn_rom_addr, r * kPortAddrW, kPortAddrW, addr);
-  dut.eval();
-}
 
 // REFERENCE SIGNATURE
 uint32_t fold(const DataWord& word) {
@@ -240,56 +149,16 @@ struct Bench {
   Bench(uint64_t seed, uint64_t watchdog_cycles) : h(std::make_unique<Harness>(seed)) {
     watchdog = watchdog_cycles;
     trace.clear(*h);
-    h->add_monitor([this](Harness& harness) {
-      if (harness.cycle() > watchdog) {
-        throw WatchdogExpired("cycle " + std::to_string(harness.cycle()) + " passed the limit " +
-                              std::to_string(watchdog));
-      }
-      trace.sample(harness);
-    });
+    add_watchdog(*h, &watchdog);
+    h->add_monitor([this](Harness& harness) { trace.sample(harness); });
     h->reset_all();
-    assertions_at_reset = h->assertion_errors();
-    if (assertions_at_reset != 0) {
-      note("%llu assertion errors during the reset from random state",
-           static_cast<unsigned long long>(assertions_at_reset));
-    }
+    assertions_at_reset = note_reset_assertions(*h);
   }
 
-  ~Bench() {
-    const uint64_t errors = h->assertion_errors() - assertions_at_reset;
-    check(errors == 0, "%llu assertion errors", static_cast<unsigned long long>(errors));
-  }
+  ~Bench() { check_assertions(*h, assertions_at_reset); }
 
   Harness& operator*() { return *h; }
 };
-
-// REGISTER ACCESS
-uint32_t read_ok(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  check(result.ok(), "read 0x%03x not ok (err %d met %d core %d done %d)", addr, result.error,
-        result.met_reset, result.core_reset, result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.ok(), "write 0x%08x to 0x%03x not ok (err %d met %d core %d done %d)", data, addr,
-        result.error, result.met_reset, result.core_reset, result.done);
-}
-
-void write_refused(Harness& h, uint32_t addr, uint32_t data, const char* what) {
-  const RegResult result = h.reg(true, addr, data);
-  check(result.done && result.error && !result.core_reset && !result.met_reset,
-        "write 0x%08x to 0x%03x %s not refused (done %d err %d core %d met %d)", data, addr, what,
-        result.done, result.error, result.core_reset, result.met_reset);
-}
-
-void read_refused(Harness& h, uint32_t addr) {
-  const RegResult result = h.reg(false, addr);
-  check(result.done && result.error && result.rdata == 0,
-        "read 0x%03x not refused (done %d err %d rdata 0x%x)", addr, result.done, result.error,
-        result.rdata);
-}
 
 uint32_t all_roms(const Harness& h) { return (1u << h.num_rom()) - 1; }
 
@@ -499,15 +368,15 @@ void test_rom_registers() {
   }
 
   // Read-only and unmapped words of the ROM block
-  write_refused(h, kRomStatus, 0xF0F, "(ROM_STATUS)");
-  for (uint32_t r = 0; r < kMaxRom; ++r) write_refused(h, kRomSig + r, 0x1234, "(ROM_SIG)");
+  expect_write_refused(h, kRomStatus, 0xF0F, "(ROM_STATUS)");
+  for (uint32_t r = 0; r < kMaxRom; ++r) expect_write_refused(h, kRomSig + r, 0x1234, "(ROM_SIG)");
   for (uint32_t addr = 0x0E3; addr <= 0x0E7; ++addr) {
-    read_refused(h, addr);
-    write_refused(h, addr, 0, "(unmapped)");
+    expect_read_refused(h, addr);
+    expect_write_refused(h, addr, 0, "(unmapped)");
   }
   for (uint32_t addr = 0x0F0; addr <= 0x0FF; ++addr) {
-    read_refused(h, addr);
-    write_refused(h, addr, 0, "(unmapped)");
+    expect_read_refused(h, addr);
+    expect_write_refused(h, addr, 0, "(unmapped)");
   }
   check(read_ok(h, kRomStatus) == 0, "ROM_STATUS changed by a refused write");
   check(read_ok(h, kRomSig) == 0, "ROM_SIG[0] changed by a refused write");
@@ -856,13 +725,13 @@ void test_rom_busy_writes() {
   start_rom(b, sel);
   check(h.run_until([&] { return b.trace.busy_rise != 0; }, 1000), "run did not start");
   h.clock(20);
-  write_refused(h, kMisrPoly, kPolyReset, "(MISR_POLY while busy)");
-  write_refused(h, kRomSel, 0, "(ROM_SEL while busy)");
-  for (uint32_t r = 0; r < kMaxRom; ++r) write_refused(h, kRomExp + r, 0xDEAD0000 | r, "(ROM_EXP)");
-  write_refused(h, kMode, kMarchCm, "(MODE while busy)");
-  write_refused(h, kInstSel, 0x1, "(INST_SEL while busy)");
-  write_refused(h, kUcodeLo, 0x1, "(UCODE_LO while busy)");
-  write_refused(h, kCtrl, kStart, "(START while busy)");
+  expect_write_refused(h, kMisrPoly, kPolyReset, "(MISR_POLY while busy)");
+  expect_write_refused(h, kRomSel, 0, "(ROM_SEL while busy)");
+  for (uint32_t r = 0; r < kMaxRom; ++r) expect_write_refused(h, kRomExp + r, 0xDEAD0000 | r, "(ROM_EXP)");
+  expect_write_refused(h, kMode, kMarchCm, "(MODE while busy)");
+  expect_write_refused(h, kInstSel, 0x1, "(INST_SEL while busy)");
+  expect_write_refused(h, kUcodeLo, 0x1, "(UCODE_LO while busy)");
+  expect_write_refused(h, kCtrl, kStart, "(START while busy)");
   write_ok(h, kIrqEn, 0x1);
   check(h.busy(), "run ended during the writes");
   const uint32_t status_busy = read_ok(h, kRomStatus);
@@ -1006,7 +875,6 @@ void test_rom_max_abort() {
 // SUITE
 
 int main(int argc, char** argv) {
-  using Case = std::pair<std::string, std::function<void()>>;
   const std::vector<Case> default_cases = {
       {"rom_registers", test_rom_registers}, {"rom_clean", test_rom_clean},
       {"rom_faults", test_rom_faults},       {"rom_sel_zero", test_rom_sel_zero},
@@ -1026,49 +894,6 @@ int main(int argc, char** argv) {
     Harness probe(1);
     return probe.num_rom() == 4;
   }();
-  const std::vector<Case>& all = max ? max_cases : default_cases;
   std::printf("build with %s\n", max ? "four ROMs" : "one ROM");
-  std::vector<Case> tests;
-  int failed = 0;
-  for (int k = 1; k < argc; ++k) {
-    const std::string name = argv[k];
-    if (name[0] == '+') continue;
-    const auto found =
-        std::find_if(all.begin(), all.end(), [&](const Case& item) { return item.first == name; });
-    if (found == all.end()) {
-      std::printf("FAIL %s (no such case in this build)\n", name.c_str());
-      ++failed;
-    } else {
-      tests.push_back(*found);
-    }
-  }
-  if (tests.empty() && failed == 0) tests = all;
-
-  int passed = 0;
-  for (const Case& test : tests) {
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("  WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) {
-      ++passed;
-      std::printf("PASS %s (%.1f s)\n", test.first.c_str(), seconds);
-    } else {
-      ++failed;
-      std::printf("FAIL %s (%d checks, %.1f s)\n", test.first.c_str(), context.failures, seconds);
-    }
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), max ? max_cases : default_cases);
 }

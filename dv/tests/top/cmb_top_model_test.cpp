@@ -1,91 +1,20 @@
 #include <algorithm>
 #include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
-#include <memory>
 #include <string>
 #include <vector>
 
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kOverweight = 0x012;
-constexpr uint32_t kByteMask = 0x013;
-
-// STATUS bits
-constexpr uint32_t kStCoreReady = 1u << 0;
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStOverweight = 1u << 16;
-constexpr uint32_t kStRaValid = 1u << 17;
-constexpr uint32_t kStRepairValid = 1u << 19;
-
-// MODE values
-constexpr uint32_t kSrcSet = 0;
-constexpr uint32_t kSrcOne = 1;
-constexpr uint32_t kSrcUcode = 2;
-uint32_t mode_of(uint32_t src, uint32_t alg = 0) { return src | (alg << 2); }
-
 const char* const kAlgNames[4] = {"March C-", "March RAW", "checkerboard", "address decoder"};
-
-const Op kW0{kWrite, 0};
-const Op kW1{kWrite, 1};
-const Op kR0{kRead, 0};
-const Op kR1{kRead, 1};
-const Op kSkip0{kReadNoCompare, 0};
-const Op kSkip1{kReadNoCompare, 1};
-const Op kIdleOp{kIdle, 0};
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-std::unique_ptr<Harness> make_harness(uint64_t seed) {
-  auto harness = std::make_unique<Harness>(seed);
-  harness->reset_all();
-  return harness;
-}
-
-uint64_t splitmix(uint64_t& state) {
-  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
 
 // FAULT MAPS
 // Kinds whose effect depends only on the access sequence of the instance. Retention
@@ -143,42 +72,14 @@ void inject(Harness& h, uint32_t sel, uint64_t seed, int per_instance) {
   }
 }
 
-std::string fault_list(Harness& h, int inst) {
-  std::string text;
-  for (const std::string& fault : h.mem(inst).faults()) text += (text.empty() ? "" : ", ") + fault;
-  return text.empty() ? "none" : text;
-}
-
 // MODEL AND RTL RUN
-RunConfig make_config(Harness& h, uint32_t mode, uint32_t sel, const std::vector<uint64_t>& program = {}) {
-  RunConfig config;
-  config.mode = mode;
-  config.inst_sel = sel & h.all_inst_mask();
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  return config;
-}
-
-// Reference outcome on copies of the harness memories as they are just before START
-RunOutcome predict(Harness& h, const RunConfig& config) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    copies.push_back(h.mem(i));
-  }
-  std::vector<MemModel*> pointers;
-  for (auto& copy : copies) pointers.push_back(&copy);
-  RefModel model(shapes);
-  return model.run(config, pointers);
-}
-
 // STATUS after done as the specification gives it. ra_valid is left out because it
 // follows the repair search, which the model does not predict. The fuse array of the
 // harness is blank, so the power-on load ends with repair_valid set.
 constexpr uint32_t kStatusCompared = ~kStRaValid;
 
 uint32_t expected_status(const RunOutcome& want) {
-  uint32_t status = kStCoreReady | kStDone | kStRepairValid;
+  uint32_t status = kStReady | kStDone | kStRepairValid;
   if (want.inst_fail != 0) status |= kStFail;
   if (want.err_code != 0) status |= kStError | (want.err_code << 8);
   if (want.overweight != 0) status |= kStOverweight;
@@ -186,15 +87,7 @@ uint32_t expected_status(const RunOutcome& want) {
 }
 
 void compare(Harness& h, const RunOutcome& want, const RunResult& seen, const char* label) {
-  check(!seen.timeout, "%s: no done", label);
-  check(!seen.start_refused, "%s: set-up or START refused", label);
-  for (int i = 0; i < h.num_inst(); ++i) {
-    const uint32_t count = i < static_cast<int>(seen.fail_count.size()) ? seen.fail_count[i] : 0xFFFFFFFFu;
-    check(count == want.fail_count[i], "%s: FAIL_COUNT[%d] %u model %u (faults %s)", label, i, count,
-          want.fail_count[i], fault_list(h, i).c_str());
-  }
-  check(seen.inst_fail == want.inst_fail, "%s: INST_FAIL 0x%02x model 0x%02x", label, seen.inst_fail,
-        want.inst_fail);
+  compare_fail_counts(h, seen, want, label);
   const uint32_t status = expected_status(want);
   check((seen.status & kStatusCompared) == status, "%s: STATUS 0x%08x expected 0x%08x", label, seen.status,
         status);
@@ -204,22 +97,13 @@ void compare(Harness& h, const RunOutcome& want, const RunResult& seen, const ch
 
 RunResult run_compared(Harness& h, const RunConfig& config, const char* label, RunOutcome* outcome = nullptr,
                        const std::function<void()>& while_busy = nullptr) {
-  if ((config.mode & 3) == kSrcUcode) {
-    std::vector<uint64_t> program(config.ucode.begin(), config.ucode.end());
-    while (program.size() > 1 && program.back() == 0 && program[program.size() - 2] == 0) program.pop_back();
-    check(!h.load_ucode(program), "%s: microcode load refused", label);
-  }
+  check(!load_run_program(h, config), "%s: microcode load refused", label);
   check(!h.reg_write(kByteMask, config.byte_mask), "%s: BYTE_MASK write refused", label);
   const auto model_begin = std::chrono::steady_clock::now();
   const RunOutcome want = predict(h, config);
   const auto rtl_begin = std::chrono::steady_clock::now();
 
-  RunSpec spec;
-  spec.mode = config.mode;
-  spec.inst_sel = config.inst_sel;
-  spec.step_budget = config.step_budget;
-  spec.toggle_budget = config.toggle_budget;
-  spec.timeout_cycles = want.slots + want.pause_cycles + 8 * uint64_t(want.steps) + 20000;
+  const RunSpec spec = spec_of(config, want.slots + want.pause_cycles + 8 * uint64_t(want.steps) + 20000);
   const uint64_t asserts_before = h.assertion_errors();
   RunResult seen;
   if (while_busy) {
@@ -509,13 +393,7 @@ void test_byte_mask() {
 // SUITE
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    if (argument[0] != '+') selected.push_back(argument);
-  }
-
-  const std::vector<std::pair<std::string, std::function<void()>>> tests = {
+  const std::vector<Case> cases = {
       {"builtin_all_default", test_builtin_all_default},
       {"builtin_each_alg", test_builtin_each_alg},
       {"ucode_all_default", test_ucode_all_default},
@@ -523,28 +401,5 @@ int main(int argc, char** argv) {
       {"mixed_shapes_down", test_mixed_shapes_down},
       {"byte_mask", test_byte_mask},
   };
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : tests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.first) == selected.end()) {
-      continue;
-    }
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(), seconds);
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), cases);
 }

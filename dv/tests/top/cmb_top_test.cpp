@@ -1,159 +1,19 @@
-#include <signal.h>
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <algorithm>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
-#include <cstring>
-#include <fstream>
 #include <functional>
-#include <memory>
-#include <sstream>
 #include <string>
-#include <thread>
 #include <vector>
 
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kBuild = 0x001;
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kToggleBudget = 0x006;
-constexpr uint32_t kStepBudget = 0x007;
-constexpr uint32_t kRunCycles = 0x008;
-constexpr uint32_t kInstFail = 0x009;
-constexpr uint32_t kUcodeAddr = 0x00A;
-constexpr uint32_t kUcodeLo = 0x00B;
-constexpr uint32_t kUcodeHi = 0x00C;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kPc = 0x010;
-constexpr uint32_t kSteps = 0x011;
-constexpr uint32_t kByteMask = 0x013;
-constexpr uint32_t kFailCount = 0x020;
-
-constexpr uint32_t kIdValue = 0x434D4201;
-constexpr uint32_t kIdcode = 0x0C3B5001;
-
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kResume = 1u << 2;
-
-// STATUS bits
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-
-// MODE values
-constexpr uint32_t kSrcSet = 0;
-constexpr uint32_t kSrcOne = 1;
-constexpr uint32_t kSrcUcode = 2;
-uint32_t mode_of(uint32_t src, uint32_t alg = 0) { return src | (alg << 2); }
-const uint32_t kMarchCm = mode_of(kSrcOne, 0);
 const uint32_t kMarchRaw = mode_of(kSrcOne, 1);
-
-const Op kW0{kWrite, 0};
-const Op kW1{kWrite, 1};
-const Op kR0{kRead, 0};
-const Op kR1{kRead, 1};
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-  std::vector<std::string> notes;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-std::unique_ptr<Harness> make_harness(uint64_t seed) {
-  auto harness = std::make_unique<Harness>(seed);
-  harness->reset_all();
-  return harness;
-}
-
-uint32_t read_ok(Harness& h, Master via, uint32_t addr) {
-  const RegResult result = h.reg(via, false, addr);
-  check(result.ok(), "read 0x%03x via %s not ok (err %d met %d core %d done %d)", addr,
-        via == Master::kTap ? "TAP" : "APB", result.error, result.met_reset, result.core_reset,
-        result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, Master via, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(via, true, addr, data);
-  check(result.ok(), "write 0x%03x via %s not ok (err %d met %d core %d done %d)", addr,
-        via == Master::kTap ? "TAP" : "APB", result.error, result.met_reset, result.core_reset,
-        result.done);
-}
-
-void write_refused(Harness& h, Master via, uint32_t addr, uint32_t data) {
-  const RegResult result = h.reg(via, true, addr, data);
-  check(result.done && result.error && !result.core_reset && !result.met_reset,
-        "write 0x%03x via %s expected error (err %d done %d)", addr,
-        via == Master::kTap ? "TAP" : "APB", result.error, result.done);
-}
-
-const char* master_name(Master via) { return via == Master::kTap ? "TAP" : "APB"; }
-
-std::vector<MemModel*> mem_pointers(std::vector<MemModel>& copies) {
-  std::vector<MemModel*> pointers;
-  for (auto& copy : copies) pointers.push_back(&copy);
-  return pointers;
-}
-
-// Reference prediction on copies of the harness memories as they are now
-RunOutcome predict(Harness& h, uint32_t mode, uint32_t inst_sel,
-                   const std::vector<uint64_t>& program = {}, uint32_t step_budget = 0x00100000) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    copies.push_back(h.mem(i));
-  }
-  RefModel model(shapes);
-  RunConfig config;
-  config.mode = mode;
-  config.inst_sel = inst_sel & h.all_inst_mask();
-  config.step_budget = step_budget;
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  std::vector<MemModel*> pointers = mem_pointers(copies);
-  return model.run(config, pointers);
-}
 
 void wait_busy(Harness& h) { h.run_until([&] { return h.busy(); }, 2000); }
 
@@ -204,11 +64,11 @@ void test_reg_access(Master via) {
   for (const uint32_t addr : {0x014u, 0x01Fu, 0x3FFu}) {
     const RegResult read = h->reg(via, false, addr);
     check(read.done && read.error, "read of unmapped 0x%03x not refused", addr);
-    write_refused(*h, via, addr, 0);
+    expect_write_refused(*h, via, addr, 0);
   }
   for (const uint32_t addr : {kId, kBuild, kStatus, kRunCycles, kInstFail, kSteps}) {
     const uint32_t before = read_ok(*h, via, addr);
-    write_refused(*h, via, addr, ~before);
+    expect_write_refused(*h, via, addr, ~before);
     check(read_ok(*h, via, addr) == before, "RO 0x%03x changed by a refused write", addr);
   }
 
@@ -216,7 +76,7 @@ void test_reg_access(Master via) {
   write_ok(*h, via, kCtrl, kAbort);
   check((read_ok(*h, via, kStatus) & (kStBusy | kStAborted)) == 0, "ABORT while idle acted");
   // RESUME when not stopped
-  write_refused(*h, via, kCtrl, kResume);
+  expect_write_refused(*h, via, kCtrl, kResume);
 
   // APB write with a partial strobe writes nothing
   if (via == Master::kApb) {
@@ -225,8 +85,7 @@ void test_reg_access(Master via) {
     check(partial.error, "PSTRB 0x1 not refused");
     check(read_ok(*h, via, kIrqEn) == 0x3, "PSTRB 0x1 write changed IRQ_EN");
   }
-  check(h->assertion_errors() == 0, "%llu assertion errors",
-        static_cast<unsigned long long>(h->assertion_errors()));
+  check_assertions(*h);
 }
 
 // BOTH MASTERS ON ONE REGISTER
@@ -300,7 +159,7 @@ void test_hammer() {
   for (const auto& transfer : apb.results()) collisions += transfer.waits > 1;
   check(collisions > 0, "the TAP write met no APB request in the same cycle");
   check(max_waits <= 2, "APB starved, %u wait states", max_waits);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // WRITES REFUSED WHILE BUSY
@@ -322,16 +181,16 @@ void test_busy_refusals(Master via) {
   const uint32_t sel = read_ok(*h, via, kInstSel);
   const uint32_t ucode_addr = read_ok(*h, via, kUcodeAddr);
   const uint32_t ucode_lo = read_ok(*h, via, kUcodeLo);
-  write_refused(*h, via, kMode, mode ^ 0x5);
-  write_refused(*h, via, kInstSel, sel ^ 0x3);
-  write_refused(*h, via, kToggleBudget, 0x10);
-  write_refused(*h, via, kStepBudget, 0x10);
-  write_refused(*h, via, kUcodeAddr, 7);
-  write_refused(*h, via, kUcodeLo, 0x12345678);
-  write_refused(*h, via, kUcodeHi, 0x1234);
-  write_refused(*h, via, kByteMask, 0x1);
-  write_refused(*h, via, kCtrl, kStart);
-  write_refused(*h, via, kCtrl, kResume);
+  expect_write_refused(*h, via, kMode, mode ^ 0x5);
+  expect_write_refused(*h, via, kInstSel, sel ^ 0x3);
+  expect_write_refused(*h, via, kToggleBudget, 0x10);
+  expect_write_refused(*h, via, kStepBudget, 0x10);
+  expect_write_refused(*h, via, kUcodeAddr, 7);
+  expect_write_refused(*h, via, kUcodeLo, 0x12345678);
+  expect_write_refused(*h, via, kUcodeHi, 0x1234);
+  expect_write_refused(*h, via, kByteMask, 0x1);
+  expect_write_refused(*h, via, kCtrl, kStart);
+  expect_write_refused(*h, via, kCtrl, kResume);
   check(read_ok(*h, via, kMode) == mode, "MODE changed while busy");
   check(read_ok(*h, via, kInstSel) == sel, "INST_SEL changed while busy");
   check(read_ok(*h, via, kToggleBudget) == 0xFFFF, "TOGGLE_BUDGET changed while busy");
@@ -351,7 +210,7 @@ void test_busy_refusals(Master via) {
   check(h->irq(), "done IRQ not raised with IRQ_EN.done");
   write_ok(*h, via, kIrqStatus, 0xF);
   check(!h->irq(), "IRQ not cleared");
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // ERROR CODES
@@ -393,7 +252,7 @@ void test_error_codes() {
     spec.step_budget = error_case.step_budget;
     spec.timeout_cycles = 200000;
     const RunResult result = h->run(spec);
-    const RunOutcome predicted = predict(*h, spec.mode, spec.inst_sel, error_case.program, spec.step_budget);
+    const RunOutcome predicted = predict(*h, spec, error_case.program);
     check(!result.timeout, "%s hangs", error_case.name);
     check((result.status & (kStDone | kStError)) == (kStDone | kStError) &&
               result.err_code == error_case.expected,
@@ -416,7 +275,7 @@ void test_error_codes() {
   const RunResult clean = h->run(kMarchCm, 0x8);
   check(!clean.timeout && (clean.status & (kStError | kStFail)) == 0 && (clean.status & kStDone),
         "clean run after errors: status 0x%08x", clean.status);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // ABORT AND RESTART
@@ -426,7 +285,7 @@ void test_abort_restart() {
   h->mem(0).add_fault("<x/0> 100:3");
   h->mem(2).add_fault("<x/1> 1023:0");
   const uint32_t sel = 0x7;
-  const RunOutcome predicted = predict(*h, kMarchCm, sel);
+  const RunOutcome predicted = predict(*h, make_config(*h, kMarchCm, sel));
   const RunResult clean = h->run(kMarchCm, sel);
   check(!clean.timeout, "clean run timeout");
   for (int i = 0; i < 3; ++i) {
@@ -455,7 +314,7 @@ void test_abort_restart() {
   check(again.inst_fail == clean.inst_fail && again.status == clean.status,
         "INST_FAIL 0x%x/0x%x STATUS 0x%x/0x%x", again.inst_fail, clean.inst_fail, again.status,
         clean.status);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // RESET DURING A RETENTION PAUSE
@@ -491,7 +350,7 @@ void test_reset_in_pause() {
   check(after.run_cycles == clean.run_cycles, "RUN_CYCLES %u clean %u", after.run_cycles,
         clean.run_cycles);
   check(after.fail_count == clean.fail_count, "FAIL_COUNT differs after reset in pause");
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // CORE RESET ALONE
@@ -608,7 +467,7 @@ void test_core_reset_alone() {
   const RunResult after = h->run(kMarchCm, sel);
   check(after.run_cycles == clean.run_cycles && after.fail_count == clean.fail_count,
         "run after core resets: RUN_CYCLES %u/%u", after.run_cycles, clean.run_cycles);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // TAP RESET ALONE
@@ -651,7 +510,7 @@ void test_tap_reset_alone() {
   check(result.run_cycles == clean.run_cycles && result.fail_count == clean.fail_count,
         "run with TAP resets: RUN_CYCLES %u clean %u, FAIL_COUNT[1] %u clean %u",
         result.run_cycles, clean.run_cycles, result.fail_count[1], clean.fail_count[1]);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // POWER-ON RESET ALONE
@@ -719,7 +578,7 @@ void test_por_alone() {
   const RunResult result = h->run(kMarchCm, 0x1);
   check(!result.timeout && (result.status & (kStFail | kStError)) == 0,
         "run after power-on reset 0x%08x", result.status);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // DR-7: NO REQUEST REPEATED ACROSS A ONE-SIDED RESET
@@ -812,7 +671,7 @@ void test_no_repeat() {
        in_flight.done, in_flight.met_reset, in_flight.core_reset, ucode_addr);
   check(in_flight.met_reset || in_flight.core_reset || !in_flight.done,
         "interrupted request reported as a clean response");
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // TEST MODE AND THE FUNCTIONAL PORT
@@ -863,7 +722,7 @@ void test_test_mode() {
         bypass_wrong);
   functional_roundtrip(*h, 2, 41, 0x7777, "after the run");
   functional_roundtrip(*h, 4, 639, 0x0F0F0F0F0F0Full, "after the run");
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // TARGETS
@@ -893,7 +752,7 @@ void test_targets() {
   note("March C- instances 0-3 together: RUN_CYCLES %u, deepest alone %u, limit %u",
        group.run_cycles, alone[deepest], limit);
   check(group.run_cycles <= limit, "group took %u, limit %u", group.run_cycles, limit);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 // FAULT CORNER CASES
@@ -901,7 +760,7 @@ void test_targets() {
 void test_garbage() {
   auto h = make_harness(131);
   h->mem(2).add_fault("GARBAGE");
-  const RunOutcome predicted = predict(*h, kMarchCm, 0x4);
+  const RunOutcome predicted = predict(*h, make_config(*h, kMarchCm, 0x4));
   const RunResult result = h->run(kMarchCm, 0x4);
   const uint32_t reads = 5 * h->shape(2).depth;
   note("garbage on instance 2: FAIL_COUNT %u, model %u, reads %u", result.fail_count[2],
@@ -912,7 +771,7 @@ void test_garbage() {
         result.fail_count[2], predicted.fail_count[2]);
   check(result.fail_count[2] <= reads && result.fail_count[2] + 4 >= reads,
         "FAIL_COUNT %u for %u reads", result.fail_count[2], reads);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 void test_last_word_down() {
@@ -928,7 +787,7 @@ void test_last_word_down() {
                                          element(true, false, kPow2, 3, {kR0}), end()};
   check(!h->load_ucode(program), "load");
   for (const uint32_t sel : {0x30u, 0x31u}) {
-    const RunOutcome predicted = predict(*h, mode_of(kSrcUcode), sel, program);
+    const RunOutcome predicted = predict(*h, make_config(*h, mode_of(kSrcUcode), sel, program));
     const RunResult result = h->run(mode_of(kSrcUcode), sel);
     check(!result.timeout && (result.status & kStError) == 0, "status 0x%08x", result.status);
     for (const int i : {4, 5}) {
@@ -945,105 +804,49 @@ void test_last_word_down() {
           "sel 0x%x FAIL_COUNT[4] %u expected 3, [5] %u expected 2", sel, result.fail_count[4],
           result.fail_count[5]);
   }
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 void test_drdf() {
   auto h = make_harness(151);
   h->mem(3).add_fault("<rr/~> 200:4");
-  const RunOutcome cm_model = predict(*h, kMarchCm, 0x8);
+  const RunOutcome cm_model = predict(*h, make_config(*h, kMarchCm, 0x8));
   const RunResult cm = h->run(kMarchCm, 0x8);
   check(cm.fail_count[3] == 0 && cm_model.fail_count[3] == 0,
         "March C- sees the DRDF: FAIL_COUNT %u model %u", cm.fail_count[3],
         cm_model.fail_count[3]);
-  const RunOutcome raw_model = predict(*h, kMarchRaw, 0x8);
+  const RunOutcome raw_model = predict(*h, make_config(*h, kMarchRaw, 0x8));
   const RunResult raw = h->run(kMarchRaw, 0x8);
   check(raw.fail_count[3] > 0, "March RAW misses the DRDF");
   check(raw.fail_count[3] == raw_model.fail_count[3], "March RAW FAIL_COUNT %u model %u",
         raw.fail_count[3], raw_model.fail_count[3]);
   note("DRDF: March C- %u, March RAW %u (model %u)", cm.fail_count[3], raw.fail_count[3],
        raw_model.fail_count[3]);
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
-
-}  // namespace
 
 // OPENOCD OVER REMOTE_BITBANG
 
-namespace {
-
-std::string read_text(const std::string& path) {
-  std::ifstream file(path);
-  std::stringstream text;
-  text << file.rdbuf();
-  return text.str();
-}
-
-bool find_hex_after(const std::string& text, const std::string& key, std::vector<uint64_t>& values) {
-  const size_t position = text.find(key);
-  if (position == std::string::npos) return false;
-  const size_t begin = position + key.size();
-  const size_t end = text.find('\n', begin);
-  std::istringstream line(text.substr(begin, end == std::string::npos ? std::string::npos : end - begin));
-  std::string token;
-  while (line >> token) values.push_back(std::stoull(token, nullptr, 16));
-  return !values.empty();
-}
-
 void test_openocd(const std::string& config, const std::string& log) {
   auto h = make_harness(161);
-  const int port = h->bitbang_listen(0);
-  check(port > 0, "cannot listen on 127.0.0.1");
-  if (port <= 0) return;
-
-  const pid_t child = fork();
-  if (child == 0) {
-    FILE* out = std::freopen(log.c_str(), "w", stdout);
-    if (out) dup2(fileno(stdout), STDERR_FILENO);
-    const std::string port_command = "set CMB_PORT " + std::to_string(port);
-    execlp("openocd", "openocd", "-c", port_command.c_str(), "-f", config.c_str(),
-           static_cast<char*>(nullptr));
-    std::printf("openocd could not be started\n");
-    _exit(127);
-  }
-  check(child > 0, "fork failed");
-  if (child <= 0) return;
-
-  int status = 0;
-  bool exited = false;
-  const bool quit = h->bitbang_serve(120.0, 200000000ull, [&] {
-    exited = waitpid(child, &status, WNOHANG) == child;
-    return !exited;
-  });
-  for (int k = 0; k < 100 && !exited; ++k) {
-    exited = waitpid(child, &status, WNOHANG) == child;
-    if (!exited) std::this_thread::sleep_for(std::chrono::milliseconds(100));
-  }
-  if (!exited) {
-    kill(child, SIGKILL);
-    waitpid(child, &status, 0);
-  }
-  const std::string text = read_text(log);
-  check(exited && WIFEXITED(status) && WEXITSTATUS(status) == 0,
-        "openocd missing or failed (exit %d), log in %s", WIFEXITED(status) ? WEXITSTATUS(status) : -1,
-        log.c_str());
-  check(quit, "remote_bitbang client did not quit");
+  const OpenOcdRun run = run_openocd(*h, config, log, 200000000ull);
+  if (!run.started) return;
+  const std::string& text = run.log;
   check(text.find("tap/device found: 0x0c3b5001") != std::string::npos,
         "OpenOCD did not find IDCODE 0x0c3b5001");
-  std::vector<uint64_t> idcode;
-  check(find_hex_after(text, "CMB IDCODE", idcode) && idcode[0] == kIdcode,
-        "IDCODE scan result missing or wrong");
-  std::vector<uint64_t> regacc;
-  const bool found = find_hex_after(text, "CMB REGACC ID", regacc) && regacc.size() == 2;
+  const std::vector<uint64_t> idcode = hex_after(text, "CMB IDCODE");
+  check(!idcode.empty() && idcode[0] == kIdcode, "IDCODE scan result missing or wrong");
+  const std::vector<uint64_t> regacc = hex_after(text, "CMB REGACC ID");
+  const bool found = regacc.size() == 2;
   check(found && regacc[0] == kIdValue && (regacc[1] & 0x1F) == 0x1,
         "REGACC read of ID missing or wrong");
   if (found) {
     note("OpenOCD read IDCODE 0x%08llx, ID 0x%08llx status 0x%03llx over port %d",
          static_cast<unsigned long long>(idcode.empty() ? 0 : idcode[0]),
          static_cast<unsigned long long>(regacc[0]), static_cast<unsigned long long>(regacc[1]),
-         port);
+         run.port);
   }
-  check(h->assertion_errors() == 0, "assertion errors");
+  check_assertions(*h);
 }
 
 }  // namespace
@@ -1051,17 +854,11 @@ void test_openocd(const std::string& config, const std::string& log) {
 // SUITE
 
 int main(int argc, char** argv) {
-  std::string config = CMB_TOP_TEST_DIR "/cmb_openocd.cfg";
-  std::string log = "openocd.log";
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string argument = argv[k];
-    if (argument == "--openocd-cfg" && k + 1 < argc) config = argv[++k];
-    else if (argument == "--openocd-log" && k + 1 < argc) log = argv[++k];
-    else if (argument[0] != '+') selected.push_back(argument);
-  }
+  Arguments arguments(argc, argv);
+  const std::string config = arguments.option("--openocd-cfg", CMB_TOP_TEST_DIR "/cmb_openocd.cfg");
+  const std::string log = arguments.option("--openocd-log", "openocd.log");
 
-  const std::vector<std::pair<std::string, std::function<void()>>> tests = {
+  const std::vector<Case> cases = {
       {"reg_access_tap", [] { test_reg_access(Master::kTap); }},
       {"reg_access_apb", [] { test_reg_access(Master::kApb); }},
       {"hammer_one_register", test_hammer},
@@ -1081,31 +878,5 @@ int main(int argc, char** argv) {
       {"drdf_back_to_back", test_drdf},
       {"openocd", [&] { test_openocd(config, log); }},
   };
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : tests) {
-    if (!selected.empty() &&
-        std::find(selected.begin(), selected.end(), test.first) == selected.end()) {
-      continue;
-    }
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(),
-                seconds);
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(arguments.names(), cases);
 }
