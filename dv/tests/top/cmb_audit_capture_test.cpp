@@ -1,148 +1,24 @@
 #include <algorithm>
 #include <array>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <memory>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kRunCycles = 0x008;
-constexpr uint32_t kIrqEn = 0x00D;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kLogCount = 0x040;
-constexpr uint32_t kLogOverflow = 0x041;
-constexpr uint32_t kLogTotal = 0x042;
-constexpr uint32_t kRaStatus = 0x060;
-constexpr uint32_t kRaVerdictLo = 0x061;
-constexpr uint32_t kLogRec = 0x100;
-constexpr uint32_t kRepairWord = 0x200;
-
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kResume = 1u << 2;
-
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqStopped = 1u << 2;
-
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-constexpr uint32_t kStStopped = 1u << 6;
 constexpr uint32_t kRunBits = kStBusy | kStDone | kStFail | kStError | kStAborted | kStStopped;
 
-constexpr uint32_t kRaValid = 1u << 0;
-
-constexpr uint32_t kSrcMarchCm = 1;
-constexpr uint32_t kSrcUcode = 2;
-
-uint32_t stop_bits(uint32_t stop_n) { return (1u << 11) | ((stop_n & 0xF) << 12); }
-
-const Op kW0{kWrite, 0};
-const Op kR0{kRead, 0};
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= 30) std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-}
-
-void note(const char* format, ...) {
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-// WATCHDOG
-struct WatchdogExpired : std::runtime_error {
-  explicit WatchdogExpired(const std::string& text) : std::runtime_error(text) {}
-};
-
-uint64_t watchdog_limit = 0;
-
-void arm(Harness& h, uint64_t cycles) { watchdog_limit = h.cycle() + cycles; }
-
-// ASSERTIONS
-// Errors of the first reset, from random state, are printed and not counted.
-uint64_t case_assertions = 0;
-
-std::unique_ptr<Harness> make_harness(uint64_t seed) {
-  auto h = std::make_unique<Harness>(seed);
-  auto seen = std::make_shared<uint64_t>(UINT64_MAX);
-  h->add_monitor([seen](Harness& harness) {
-    if (*seen != UINT64_MAX) {
-      const uint64_t errors = harness.assertion_errors();
-      case_assertions += errors - *seen;
-      *seen = errors;
-    }
-    if (harness.cycle() > watchdog_limit) {
-      throw WatchdogExpired("cycle " + std::to_string(harness.cycle()) + " passed the limit " +
-                            std::to_string(watchdog_limit));
-    }
-  });
-  watchdog_limit = std::max<uint64_t>(watchdog_limit, h->cycle() + 100000);
-  h->reset_all();
-  *seen = h->assertion_errors();
-  if (*seen != 0) {
-    note("%llu assertion errors during the reset from random state", static_cast<unsigned long long>(*seen));
-  }
-  return h;
-}
-
-// REGISTER ACCESS
-const char* master_name(Master via) { return via == Master::kTap ? "TAP" : "APB"; }
-
-uint32_t read_ok(Harness& h, uint32_t addr, Master via = Master::kApb) {
-  const RegResult result = h.reg(via, false, addr);
-  check(result.ok(), "read 0x%03x via %s not ok (err %d met %d core %d done %d)", addr, master_name(via),
-        result.error, result.met_reset, result.core_reset, result.done);
-  return result.rdata;
-}
-
-void write_ok(Harness& h, uint32_t addr, uint32_t data, Master via = Master::kApb) {
-  const RegResult result = h.reg(via, true, addr, data);
-  check(result.ok(), "write 0x%03x = 0x%x via %s not ok (err %d met %d core %d done %d)", addr, data,
-        master_name(via), result.error, result.met_reset, result.core_reset, result.done);
-}
-
-bool write_refused(Harness& h, uint32_t addr, uint32_t data, Master via = Master::kApb) {
-  const RegResult result = h.reg(via, true, addr, data);
-  return result.done && result.error && !result.core_reset && !result.met_reset && !result.timeout;
-}
-
+// LOG ACCESS
 ApbBfm::Transfer apb_transfer(bool write, uint32_t addr, uint32_t data = 0) {
   ApbBfm::Transfer transfer;
   transfer.write = write;
@@ -154,7 +30,7 @@ ApbBfm::Transfer apb_transfer(bool write, uint32_t addr, uint32_t data = 0) {
 LogWords read_raw(Harness& h, uint32_t record, Master via = Master::kApb) {
   LogWords words{};
   for (uint32_t w = 0; w < kLogRecordWords; ++w) {
-    words[w] = read_ok(h, kLogRec + kLogRecordWords * record + w, via);
+    words[w] = read_ok(h, via, kLogRec + kLogRecordWords * record + w);
   }
   return words;
 }
@@ -172,45 +48,6 @@ uint64_t illegal_opcode() { return uint64_t(0x7) << 44; }
 
 std::string saf(uint32_t word, uint32_t bit, bool one = true) {
   return std::string(one ? "<x/1> " : "<x/0> ") + std::to_string(word) + ":" + std::to_string(bit);
-}
-
-RunConfig make_config(Harness& h, uint32_t mode, uint32_t sel, const std::vector<uint64_t>& program = {},
-                      uint32_t budget = 0xFFFF) {
-  RunConfig config;
-  config.mode = mode;
-  config.inst_sel = sel & h.all_inst_mask();
-  config.toggle_budget = budget;
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  return config;
-}
-
-// Reference outcome on copies of the memories as they are now
-RunOutcome predict(Harness& h, const RunConfig& config) {
-  std::vector<InstShape> shapes;
-  std::vector<MemModel> copies;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    copies.push_back(h.mem(i));
-  }
-  std::vector<MemModel*> pointers;
-  for (MemModel& copy : copies) pointers.push_back(&copy);
-  return RefModel(shapes).run(config, pointers);
-}
-
-RunSpec spec_of(const RunConfig& config) {
-  RunSpec spec;
-  spec.mode = config.mode;
-  spec.inst_sel = config.inst_sel;
-  spec.step_budget = config.step_budget;
-  spec.toggle_budget = config.toggle_budget;
-  return spec;
-}
-
-void load_program(Harness& h, const RunConfig& config) {
-  if ((config.mode & 3) != kSrcUcode) return;
-  std::vector<uint64_t> program(config.ucode.begin(), config.ucode.end());
-  while (program.size() > 1 && program.back() == 0 && program[program.size() - 2] == 0) program.pop_back();
-  check(!h.load_ucode(program), "microcode load refused");
 }
 
 void prepare_irq(Harness& h) {
@@ -235,9 +72,9 @@ struct HostRun {
 };
 
 void read_log(Harness& h, HostRun& run, Master via = Master::kApb) {
-  run.log_count = read_ok(h, kLogCount, via);
-  run.log_overflow = read_ok(h, kLogOverflow, via);
-  run.log_total = read_ok(h, kLogTotal, via);
+  run.log_count = read_ok(h, via, kLogCount);
+  run.log_overflow = read_ok(h, via, kLogOverflow);
+  run.log_total = read_ok(h, via, kLogTotal);
   run.held.clear();
   for (uint32_t r = 0; r < run.log_count && r < kLogRecords; ++r) run.held.push_back(read_raw(h, r, via));
   if (run.log_count < kLogRecords) {
@@ -369,8 +206,7 @@ HostRun run_compared(Harness& h, const RunConfig& config, const char* label, Run
 // and 6 into {2, 3}, {4} and {6}. The last read of the first group fails, the first
 // read of the second group fails, and the third group overflows the log.
 void test_groups_stop_replay() {
-  auto h = make_harness(2001);
-  arm(*h, 4000000);
+  auto h = make_harness(2001, 4000000);
   const uint32_t sel = (1u << 2) | (1u << 3) | (1u << 4) | (1u << 6);
   h->mem(3).add_fault(saf(5, 1));
   h->mem(3).add_fault(saf(511, 2));
@@ -411,8 +247,7 @@ void test_groups_stop_replay() {
 // after the failing read. The log is back at reset values and the next run equals
 // the first run, in records and RUN_CYCLES.
 void test_reset_in_flight() {
-  auto h = make_harness(2008);
-  arm(*h, 4000000);
+  auto h = make_harness(2008, 4000000);
   const uint32_t sel = (1u << 2) | (1u << 3) | (1u << 6);
   for (const uint32_t i : {2u, 3u, 6u}) {
     h->mem(i).add_fault(saf(10, 1));
@@ -456,8 +291,7 @@ void test_reset_in_flight() {
 // are pushed. A record read after a LOG_COUNT read that covers it must be complete,
 // and any record read must be 0 or its final value.
 void test_log_read_race() {
-  auto h = make_harness(2002);
-  arm(*h, 6000000);
+  auto h = make_harness(2002, 6000000);
   const uint32_t sel = (1u << 2) | (1u << 3) | (1u << 6);
   for (uint32_t k = 0; k < 8; ++k) {
     const uint32_t word = 16 + 29 * k;
@@ -565,8 +399,7 @@ void test_log_read_race() {
 // A MODE write between runs while the log holds 16 records from a count-mode run.
 // The collector takes stop_en and stop_n at the pass start, so nothing may stop.
 void test_mode_write_idle() {
-  auto h = make_harness(2003);
-  arm(*h, 3000000);
+  auto h = make_harness(2003, 3000000);
   const uint32_t sel = 1u << 3;
   for (uint32_t word = 0; word < 20; ++word) h->mem(3).add_fault(saf(word, word % 8));
   run_compared(*h, make_config(*h, kSrcUcode, sel, write_read()), "count mode");
@@ -588,8 +421,7 @@ void test_mode_write_idle() {
 // An error ends the slot stream while fails of the last element are still on their
 // way. In stop mode the run must still stop for them, and then end with the error.
 void test_error_end_stop() {
-  auto h = make_harness(2004);
-  arm(*h, 4000000);
+  auto h = make_harness(2004, 4000000);
   const uint32_t sel = (1u << 3) | (1u << 6);
   const std::vector<uint64_t> illegal = {element(false, false, kLinear, 0, {kW0}),
                                          element(false, false, kLinear, 0, {kR0}), illegal_opcode()};
@@ -622,8 +454,7 @@ void test_error_end_stop() {
 
 // ABORT and RESUME back to back at a stop, in both orders
 void test_abort_resume_back_to_back() {
-  auto h = make_harness(2005);
-  arm(*h, 3000000);
+  auto h = make_harness(2005, 3000000);
   const uint32_t sel = (1u << 3) | (1u << 6);
   for (const uint32_t word : {10u, 20u, 30u, 40u}) h->mem(3).add_fault(saf(word, 1));
   for (const uint32_t word : {10u, 50u}) h->mem(6).add_fault(saf(word, 2));
@@ -710,12 +541,6 @@ RaPrediction predict_ra(Harness& h, const RunOutcome& outcome, uint32_t sel) {
   return p;
 }
 
-std::array<uint32_t, 3> words_of(const RepairWord& word) {
-  const Bits packed = word.packed();
-  return {static_cast<uint32_t>(packed.w[0]), static_cast<uint32_t>(packed.w[0] >> 32),
-          static_cast<uint32_t>(packed.w[1]) & 0x3FFFFFFFu};
-}
-
 void compare_ra(Harness& h, const RaPrediction& p, const char* label) {
   uint32_t ra_status = 0;
   for (int k = 0; k < 500; ++k) {
@@ -746,8 +571,7 @@ void compare_ra(Harness& h, const RaPrediction& p, const char* label) {
 // verdicts and words of a run split into groups, and of a stopped run, equal those
 // of one straight group.
 void test_ra_groups_and_stops() {
-  auto h = make_harness(2006);
-  arm(*h, 8000000);
+  auto h = make_harness(2006, 8000000);
   const uint32_t sel = (1u << 2) | (1u << 3) | (1u << 4) | (1u << 6);
   // Instance 2: one spare row, no column. Instance 3: two columns and no row, three
   // bits fail. Instance 4: a row line, a column line and one cell. Instance 6: two
@@ -770,10 +594,10 @@ void test_ra_groups_and_stops() {
     uint32_t mode;
     uint32_t budget;
   };
-  const Plan plans[] = {{"one group", kSrcMarchCm, 0xFFFF},
-                        {"three groups", kSrcMarchCm, 4},
-                        {"three groups, stop_n 0", kSrcMarchCm | stop_bits(0), 4},
-                        {"one group, stop_n 4", kSrcMarchCm | stop_bits(4), 0xFFFF}};
+  const Plan plans[] = {{"one group", kMarchCm, 0xFFFF},
+                        {"three groups", kMarchCm, 4},
+                        {"three groups, stop_n 0", kMarchCm | stop_bits(0), 4},
+                        {"one group, stop_n 4", kMarchCm | stop_bits(4), 0xFFFF}};
   for (const Plan& plan : plans) {
     RunOutcome want;
     run_compared(*h, make_config(*h, plan.mode, sel, {}, plan.budget), plan.label, &want);
@@ -789,7 +613,7 @@ void test_ra_groups_and_stops() {
 
   // RA_STATUS after an aborted run has no stated value, so it is only printed
   prepare_irq(*h);
-  check(!h->start(spec_of(make_config(*h, kSrcMarchCm, sel, {}, 4))), "START refused");
+  check(!h->start(spec_of(make_config(*h, kMarchCm, sel, {}, 4))), "START refused");
   h->clock(3000);
   write_ok(*h, kCtrl, kAbort);
   h->run_until([&] { return h->done() && !h->busy(); }, 5000);
@@ -844,19 +668,17 @@ void test_sparse_fails_no_hold() {
   uint32_t faulty_cycles = 0;
   std::vector<Access> clean;
   {
-    auto h = make_harness(2007);
-    arm(*h, 2000000);
-    clean = traced_run(*h, make_config(*h, kSrcMarchCm, sel), "fault-free", &clean_cycles);
+    auto h = make_harness(2007, 2000000);
+    clean = traced_run(*h, make_config(*h, kMarchCm, sel), "fault-free", &clean_cycles);
   }
-  auto h = make_harness(2007);
-  arm(*h, 2000000);
+  auto h = make_harness(2007, 2000000);
   for (uint32_t word = 0; word < 1024; word += 64) {
     h->mem(2).add_fault(saf(word, 0));
     if (word < 512) h->mem(3).add_fault(saf(word, 0));
     if (word < 256) h->mem(6).add_fault(saf(word, 0));
   }
   const std::vector<Access> faulty =
-      traced_run(*h, make_config(*h, kSrcMarchCm, sel), "sparse fails", &faulty_cycles);
+      traced_run(*h, make_config(*h, kMarchCm, sel), "sparse fails", &faulty_cycles);
   bool same = clean.size() == faulty.size();
   size_t first = std::min(clean.size(), faulty.size());
   for (size_t k = 0; same && k < clean.size(); ++k) {
@@ -883,11 +705,7 @@ void test_sparse_fails_no_hold() {
 // SUITE
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] != '+') selected.push_back(argv[k]);
-  }
-  const std::vector<std::pair<std::string, std::function<void()>>> tests = {
+  const std::vector<Case> cases = {
       {"groups_stop_replay", test_groups_stop_replay},
       {"log_read_race", test_log_read_race},
       {"reset_in_flight", test_reset_in_flight},
@@ -897,33 +715,11 @@ int main(int argc, char** argv) {
       {"ra_groups_and_stops", test_ra_groups_and_stops},
       {"sparse_fails_no_hold", test_sparse_fails_no_hold},
   };
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : tests) {
-    const bool wanted =
-        selected.empty() || std::find(selected.begin(), selected.end(), test.first) != selected.end();
-    if (!wanted) continue;
-    Context context;
-    context.name = test.first;
-    current = &context;
-    case_assertions = 0;
-    watchdog_limit = 0;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    check(case_assertions == 0, "%llu assertion errors", static_cast<unsigned long long>(case_assertions));
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures == 0) ++passed;
-    else ++failed;
-    std::printf("%s %s (%.1f s)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(), seconds);
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  CaseHooks hooks;
+  hooks.before = [] { harness_assertions = 0; };
+  hooks.after = [] {
+    check(harness_assertions == 0, "%llu assertion errors",
+          static_cast<unsigned long long>(harness_assertions));
+  };
+  return run_selected(Arguments(argc, argv).names(), cases, {}, hooks);
 }

@@ -1,12 +1,9 @@
 #include <algorithm>
 #include <array>
-#include <chrono>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <memory>
 #include <set>
-#include <stdexcept>
 #include <string>
 #include <utility>
 #include <vector>
@@ -15,76 +12,26 @@
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_test_common.h"
 
 using namespace cmb;
+using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kCtrl = 0x002;
-constexpr uint32_t kMode = 0x003;
-constexpr uint32_t kStatus = 0x004;
-constexpr uint32_t kInstSel = 0x005;
-constexpr uint32_t kToggleBudget = 0x006;
-constexpr uint32_t kStepBudget = 0x007;
-constexpr uint32_t kRunCycles = 0x008;
-constexpr uint32_t kGroup = 0x00F;
-constexpr uint32_t kInstFail = 0x009;
-constexpr uint32_t kIrqStatus = 0x00E;
-constexpr uint32_t kFailCount = 0x020;
-constexpr uint32_t kRaStatus = 0x060;
-constexpr uint32_t kRaVerdictLo = 0x061;
-constexpr uint32_t kRaVerdictHi = 0x062;
-constexpr uint32_t kRetestVerdictLo = 0x063;
-constexpr uint32_t kRetestVerdictHi = 0x064;
-constexpr uint32_t kChainCtrl = 0x070;
-constexpr uint32_t kChainStatus = 0x071;
-constexpr uint32_t kChainInst = 0x072;
-constexpr uint32_t kChainWord = 0x074;
-constexpr uint32_t kFuseCmd = 0x0C0;
-constexpr uint32_t kFuseStatus = 0x0C1;
-constexpr uint32_t kFuseRetry = 0x0C2;
-constexpr uint32_t kFuseSense = 0x0C3;
-constexpr uint32_t kFusePulse = 0x0C4;
-constexpr uint32_t kFuseImage = 0x0C8;
-constexpr uint32_t kRomStatus = 0x0E0;
-constexpr uint32_t kRomSig = 0x0E8;
-constexpr uint32_t kRomExp = 0x0EC;
-constexpr uint32_t kRepairWord = 0x200;
-
 // FIELDS
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kAbort = 1u << 1;
-constexpr uint32_t kStReady = 1u << 0;
-constexpr uint32_t kStBusy = 1u << 1;
-constexpr uint32_t kStDone = 1u << 2;
-constexpr uint32_t kStFail = 1u << 3;
-constexpr uint32_t kStError = 1u << 4;
-constexpr uint32_t kStAborted = 1u << 5;
-constexpr uint32_t kStRaValid = 1u << 17;
-constexpr uint32_t kStRepairValid = 1u << 19;
-constexpr uint32_t kStRunBits = 0x00000F7F;  // core_ready to err_code
-constexpr uint32_t kRaValid = 1u << 0;
-constexpr uint32_t kRaRetest = 1u << 2;
-constexpr uint32_t kCapture = 1u << 0;
 constexpr uint32_t kShift = 1u << 1;
 constexpr uint32_t kUpdate = 1u << 2;
 constexpr uint32_t kReplace = 1u << 3;
 constexpr uint32_t kChBusy = 1u << 0;
 constexpr uint32_t kChWindow = 1u << 1;
-constexpr uint32_t kChCaptured = 1u << 2;
 constexpr uint32_t kLoad = 1u << 0;
 constexpr uint32_t kProgram = 1u << 1;
-constexpr uint32_t kFsBusy = 1u << 0;
 constexpr uint32_t kFsBlank = 1u << 2;
 constexpr uint32_t kFsCorrupt = 1u << 3;
 constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kFsLoadBits = 0xFFCu;  // bits 2 to 11, kept by i_rst_n
-constexpr uint32_t kIrqFuse = 1u << 3;
 
-constexpr uint32_t kModeMarchCm = 1;
-constexpr uint32_t kModeStore = 2;
-constexpr uint32_t kModeRom = 3;
 constexpr uint32_t kModeRetest = 1u << 16;
 constexpr uint32_t kNotRunAll = 0xFFFFFFFFu;
 
@@ -95,70 +42,7 @@ uint32_t verdict_field(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16)
 
 constexpr uint32_t kStepBudgetReset = 0x00100000;
 
-// Fuse timing registers at reset
-constexpr uint32_t kSenseReset = 8;
-constexpr uint32_t kPulseReset = 450;
-
-// TEST BOOKKEEPING
-struct Context {
-  std::string name;
-  int failures = 0;
-};
-
-Context* current = nullptr;
-constexpr int kPrintedFailures = 40;
-uint64_t case_cycles = 0;
-
-void check(bool condition, const char* format, ...) {
-  if (condition) return;
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  ++current->failures;
-  if (current->failures <= kPrintedFailures) {
-    std::printf("  FAIL %s: %s\n", current->name.c_str(), text);
-  } else if (current->failures == kPrintedFailures + 1) {
-    std::printf("  FAIL %s: further failures of this case are counted only\n", current->name.c_str());
-  }
-}
-
-void note(const char* format, ...) {
-  char text[768];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
-  std::printf("  %s: %s\n", current->name.c_str(), text);
-}
-
-class WatchdogExpired : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-uint64_t splitmix(uint64_t& state) {
-  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
-
 // REPAIR WORDS
-std::array<uint32_t, 3> words_of(const RepairWord& word) {
-  const Bits packed = word.packed();
-  return {static_cast<uint32_t>(packed.w[0]), static_cast<uint32_t>(packed.w[0] >> 32),
-          static_cast<uint32_t>(packed.w[1]) & 0x3FFFFFFFu};
-}
-
-RepairWord word_from(const std::array<uint32_t, 3>& words) {
-  Bits packed;
-  packed.w[0] = uint64_t(words[0]) | (uint64_t(words[1]) << 32);
-  packed.w[1] = words[2] & 0x3FFFFFFFu;
-  return RepairWord::from_packed(packed);
-}
-
 std::string text_of(const RepairWord& word) {
   std::string text;
   char item[48];
@@ -320,11 +204,8 @@ class Bench {
     }
     last_.resize(harness.num_inst());
     windows.resize(harness.num_inst());
+    add_watchdog(harness, &watchdog_);
     harness.add_monitor([this](Harness& edge) {
-      if (edge.cycle() > watchdog_) {
-        throw WatchdogExpired("cycle " + std::to_string(edge.cycle()) + " passed the limit " +
-                              std::to_string(watchdog_));
-      }
       uint32_t changed = 0;
       bool test_mode = false;
       for (int i = 0; i < edge.num_inst(); ++i) {
@@ -356,8 +237,8 @@ class Bench {
     });
     harness.clock(4);
     fuse().clear();
-    fuse().sense_cycles = kSenseReset;
-    fuse().pulse_cycles = kPulseReset;
+    fuse().sense_cycles = kFuseSenseReset;
+    fuse().pulse_cycles = kFusePulseReset;
     harness.reset_all();
     wait_fuse_idle();
     assertions_ = harness.assertion_errors();
@@ -395,23 +276,9 @@ class Bench {
 
   FuseBfm& fuse() { return h->fuse(); }
 
-  uint32_t rd(uint32_t addr) {
-    const RegResult result = h->reg(Master::kApb, false, addr);
-    check(result.ok(), "read 0x%03x not ok (done %d err %d timeout %d)", addr, result.done, result.error,
-          result.timeout);
-    return result.rdata;
-  }
-
-  void wr(uint32_t addr, uint32_t data) {
-    const RegResult result = h->reg(Master::kApb, true, addr, data);
-    check(result.ok(), "write 0x%03x = 0x%x not ok (done %d err %d timeout %d)", addr, data, result.done,
-          result.error, result.timeout);
-  }
-
-  bool refused(uint32_t addr, uint32_t data) {
-    const RegResult result = h->reg(Master::kApb, true, addr, data);
-    return result.done && result.error && !result.timeout;
-  }
+  uint32_t rd(uint32_t addr) { return read_ok(*h, Master::kApb, addr); }
+  void wr(uint32_t addr, uint32_t data) { write_ok(*h, Master::kApb, addr, data); }
+  bool refused(uint32_t addr, uint32_t data) { return write_refused(*h, Master::kApb, addr, data); }
 
   // APB write, returns the cycle in which PREADY was sampled, or 0 when refused
   uint64_t apb_write_at(uint32_t addr, uint32_t data) {
@@ -481,8 +348,8 @@ class Bench {
   void power_cycle() {
     h->set_por_n(false);
     h->clock(4);
-    fuse().sense_cycles = kSenseReset;
-    fuse().pulse_cycles = kPulseReset;
+    fuse().sense_cycles = kFuseSenseReset;
+    fuse().pulse_cycles = kFusePulseReset;
     h->set_por_n(true);
     h->clock(4);
     wait_fuse_idle();
@@ -515,17 +382,11 @@ class Bench {
     return word_from(words);
   }
 
-  std::vector<MemModel> snapshot() {
-    std::vector<MemModel> copies;
-    for (int i = 0; i < h->num_inst(); ++i) copies.push_back(h->mem(i));
-    return copies;
-  }
-
   RetestPrediction predict_retest(uint32_t mode, uint32_t sel, uint32_t toggle_budget = 0xFFFF,
                                   const std::vector<uint64_t>& ucode = {},
                                   uint32_t step_budget = kStepBudgetReset) {
     RetestPrediction r;
-    std::vector<MemModel> copies = snapshot();
+    std::vector<MemModel> copies = snapshot(*h);
     r.test = predict_pass(*h, copies, mode, sel, applied(), toggle_budget, ucode, step_budget);
     r.retest = predict_pass(*h, copies, mode, sel, r.test.captured, toggle_budget, ucode, step_budget);
     return r;
@@ -733,7 +594,7 @@ void test_retest_abort_in_wait() {
   const std::vector<RepairWord> zero(h.num_inst());
   add_long_search_map(h);
   add_cell(h, 6, 1, 7, 2, 13, true);
-  const RetestPrediction r = bench.predict_retest(kModeMarchCm, sel);
+  const RetestPrediction r = bench.predict_retest(kMarchCm, sel);
   check(r.test.verdict[5] == RaVerdict::kUnrepairable && r.test.verdict[6] == RaVerdict::kRepairable &&
             r.retest.verdict[6] == RaVerdict::kClean && !(r.test.captured[6] == RepairWord{}),
         "model verdicts %s %s, retest %s, the case needs unrepairable, repairable and clean",
@@ -742,7 +603,7 @@ void test_retest_abort_in_wait() {
 
   // Reference retest run
   size_t before = bench.changes.size();
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "reference START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "reference START refused");
   check(bench.wait_done(200000), "reference retest run did not end");
   const uint64_t start_ref = bench.busy_rise;
   check(bench.changes.size() == before + 1, "reference run changed o_mem_repair in %zu cycles, expected one",
@@ -766,7 +627,7 @@ void test_retest_abort_in_wait() {
   bench.check_applied(zero, "after i_por_n");
   before = bench.changes.size();
   const uint64_t rises = bench.done_rises;
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "START refused");
   const uint64_t start = bench.busy_rise;
   check(h.cycle() < start + target - 3, "START too late for the aim");
   bench.clock_to(start + target - 3);
@@ -816,10 +677,10 @@ void test_retest_abort_in_wait() {
   check_refused(bench, "after ABORT in the wait");
 
   // Apply the test pass repair found again by a plain run, so the resets below have a repair to keep
-  std::vector<MemModel> copies = bench.snapshot();
-  const PassPrediction plain = predict_pass(h, copies, kModeMarchCm, sel, bench.applied());
+  std::vector<MemModel> copies = snapshot(*bench.h);
+  const PassPrediction plain = predict_pass(h, copies, kMarchCm, sel, bench.applied());
   check(plain.captured == r.test.captured, "model: the plain run captures other words than the test pass");
-  check(bench.start(kModeMarchCm, sel), "plain START refused");
+  check(bench.start(kMarchCm, sel), "plain START refused");
   check(bench.wait_done(100000), "plain run did not end");
   check(bench.wait_ra_valid(2000) == kRaValid, "RA_STATUS not valid after the plain run");
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE after the plain run refused");
@@ -833,7 +694,7 @@ void test_retest_abort_in_wait() {
   before = bench.changes.size();
   const uint64_t valid_edges = bench.valid_edges;
   const uint64_t rises_reset = bench.done_rises;
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "START refused");
   const uint64_t start_reset = bench.busy_rise;
   bench.clock_to(start_reset + target);
   h.set_rst_n(false);
@@ -853,7 +714,7 @@ void test_retest_abort_in_wait() {
   // Core reset in the retest pass, after the repair was applied
   bench.power_cycle();
   before = bench.changes.size();
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "START refused");
   const uint64_t start_pass = bench.busy_rise;
   bench.clock_to(start_pass + applied_at + 3000);
   check(bench.changes.size() == before + 1, "repair not applied once before the retest pass (%zu changes)",
@@ -895,9 +756,9 @@ uint32_t rom_signature(Harness& h, int r) {
 // the verdict of instance 6 is repairable ahead of the next run
 void analyze_instance_6(Bench& bench) {
   Harness& h = *bench.h;
-  std::vector<MemModel> copies = bench.snapshot();
-  const PassPrediction p = predict_pass(h, copies, kModeMarchCm, 1u << 6, bench.applied());
-  check(bench.start(kModeMarchCm, 1u << 6), "March C- START refused");
+  std::vector<MemModel> copies = snapshot(*bench.h);
+  const PassPrediction p = predict_pass(h, copies, kMarchCm, 1u << 6, bench.applied());
+  check(bench.start(kMarchCm, 1u << 6), "March C- START refused");
   check(bench.wait_done(50000), "March C- did not end");
   check(bench.wait_ra_valid(1000) == kRaValid, "RA_STATUS not valid after March C-");
   const uint32_t verdict = verdict_field(bench.rd(kRaVerdictLo), 6);
@@ -959,12 +820,12 @@ void test_rom_and_empty_retest() {
 
   // ROM runs after an analysis, without and with MODE.retest
   analyze_instance_6(bench);
-  rom_run(bench, kModeRom, "ROM run");
+  rom_run(bench, kSrcRom, "ROM run");
   analyze_instance_6(bench);
-  rom_run(bench, kModeRom | kModeRetest, "ROM run with MODE.retest");
+  rom_run(bench, kSrcRom | kModeRetest, "ROM run with MODE.retest");
 
   // Runs with INST_SEL = 0, without and with MODE.retest
-  for (const uint32_t mode : {kModeMarchCm, kModeMarchCm | kModeRetest}) {
+  for (const uint32_t mode : {kMarchCm, kMarchCm | kModeRetest}) {
     const std::string label = mode & kModeRetest ? "retest run with INST_SEL = 0" : "run with INST_SEL = 0";
     const char* text = label.c_str();
     analyze_instance_6(bench);
@@ -1107,7 +968,7 @@ void test_program_after_retest() {
   h.mem(3).add_fault("<x/0> C0@" + std::to_string(h.shape(3).pack(0, 9, 1)));
   for (const uint32_t bit : {0u, 20u, 41u}) add_cell(h, 4, 0, 33, 1, bit, bit != 20);
   add_cell(h, 6, 1, 7, 2, 13, true);
-  const RetestPrediction r = bench.predict_retest(kModeMarchCm, sel);
+  const RetestPrediction r = bench.predict_retest(kMarchCm, sel);
   const RaVerdict planned_test[4] = {RaVerdict::kClean, RaVerdict::kRepairable, RaVerdict::kRepairable,
                                      RaVerdict::kRepairable};
   const RaVerdict planned_retest[4] = {RaVerdict::kClean, RaVerdict::kUnrepairable, RaVerdict::kClean,
@@ -1121,7 +982,7 @@ void test_program_after_retest() {
   }
 
   // Retest run
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "retest START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "retest START refused");
   check(bench.wait_done(100000), "retest run did not end");
   check(bench.wait_ra_valid(2000) == (kRaValid | kRaRetest), "RA_STATUS not valid and retest");
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
@@ -1270,7 +1131,7 @@ void test_retest_in_groups() {
     listed += mask;
   }
   check(groups.size() == 3, "model forms %zu groups, the case needs three", groups.size());
-  const RetestPrediction r = bench.predict_retest(kModeMarchCm, sel, budget);
+  const RetestPrediction r = bench.predict_retest(kMarchCm, sel, budget);
   for (int i = 0; i < h.num_inst(); ++i) {
     if (!((sel >> i) & 1u)) continue;
     check(r.test.verdict[i] == RaVerdict::kRepairable && r.retest.verdict[i] == RaVerdict::kClean,
@@ -1280,7 +1141,7 @@ void test_retest_in_groups() {
 
   bench.wr(kToggleBudget, budget);
   const size_t before = bench.changes.size();
-  check(bench.start(kModeMarchCm | kModeRetest, sel), "retest START refused");
+  check(bench.start(kMarchCm | kModeRetest, sel), "retest START refused");
   check(bench.wait_done(300000), "retest run did not end");
   check(bench.wait_ra_valid(2000) == (kRaValid | kRaRetest), "RA_STATUS not valid and retest");
   note("groups%s, GROUP 0x%x after the run", listed.c_str(), bench.rd(kGroup));
@@ -1372,7 +1233,7 @@ void test_error_endings() {
 
   // Valid analysis ahead of the first error run
   check(!h.load_ucode(normal), "microcode load refused");
-  const RetestPrediction first = run_normal(bench, kModeStore, sel, 0xFFFF, "first run", normal);
+  const RetestPrediction first = run_normal(bench, kSrcUcode, sel, 0xFFFF, "first run", normal);
   check(first.test.verdict[3] == RaVerdict::kUnrepairable && first.test.verdict[6] == RaVerdict::kRepairable,
         "model verdicts %s and %s, the case needs unrepairable and repairable",
         ra_verdict_name(first.test.verdict[3]), ra_verdict_name(first.test.verdict[6]));
@@ -1381,7 +1242,7 @@ void test_error_endings() {
     for (const uint32_t budget : {0xFFFFu, 4u}) {
       const size_t groups = RefModel::form_groups(shapes, sel, budget, nullptr).size();
       check(groups == (budget == 4 ? 2u : 1u), "model forms %zu groups with budget %u", groups, budget);
-      const uint32_t mode = kModeStore | (retest ? kModeRetest : 0u);
+      const uint32_t mode = kSrcUcode | (retest ? kModeRetest : 0u);
       for (const ErrorProgram& program : error_programs()) {
         char name[96];
         std::snprintf(name, sizeof(name), "error %u, %zu group%s%s", program.code, groups,
@@ -1445,7 +1306,7 @@ constexpr uint32_t kWatched = (1u << 5) | (1u << 6);
 void aborted_run(Bench& bench, uint32_t sel, uint32_t budget, const AbortPoint& point) {
   Harness& h = *bench.h;
   const char* text = point.name.c_str();
-  const uint32_t mode = kModeMarchCm | (point.retest ? kModeRetest : 0u);
+  const uint32_t mode = kMarchCm | (point.retest ? kModeRetest : 0u);
   const RetestPrediction r = bench.predict_retest(mode, sel, budget);
   const std::vector<RepairWord> applied = bench.applied();
   const uint32_t chain = bench.rd(kChainStatus);
@@ -1528,7 +1389,7 @@ void test_abort_endings() {
   check(groups == std::vector<uint32_t>({first, 1u << 6}), "model groups differ from {3, 5} and {6}");
 
   // Plain runs
-  const RetestPrediction reference = run_normal(bench, kModeMarchCm, sel, budget, "plain reference run");
+  const RetestPrediction reference = run_normal(bench, kMarchCm, sel, budget, "plain reference run");
   check(reference.test.verdict[3] == RaVerdict::kRepairable &&
             reference.test.verdict[5] == RaVerdict::kUnrepairable &&
             reference.test.verdict[6] == RaVerdict::kRepairable,
@@ -1552,7 +1413,7 @@ void test_abort_endings() {
   point.aim = middle(group_one, s);
   point.windows[5] = 1;
   aborted_run(bench, sel, budget, point);
-  run_normal(bench, kModeMarchCm, sel, budget, point.name + ", next run");
+  run_normal(bench, kMarchCm, sel, budget, point.name + ", next run");
 
   point.name = "ABORT in the search after group {3, 5}";
   point.aim = group_two.first - s + 30;
@@ -1560,17 +1421,17 @@ void test_abort_endings() {
   point.searching = 1u << 5;
   point.windows[6] = 1;
   aborted_run(bench, sel, budget, point);
-  run_normal(bench, kModeMarchCm, sel, budget, point.name + ", next run");
+  run_normal(bench, kMarchCm, sel, budget, point.name + ", next run");
 
   point.name = "ABORT in group {6}";
   point.aim = middle(group_two, s);
   point.searching = 0;
   aborted_run(bench, sel, budget, point);
-  run_normal(bench, kModeMarchCm, sel, budget, point.name + ", next run");
+  run_normal(bench, kMarchCm, sel, budget, point.name + ", next run");
 
   // Retest runs, each from zero applied repair
   bench.power_cycle();
-  run_normal(bench, kModeMarchCm | kModeRetest, sel, budget, "retest reference run");
+  run_normal(bench, kMarchCm | kModeRetest, sel, budget, "retest reference run");
   if (bench.windows[5].size() != 2 || bench.windows[6].size() != 2) {
     check(false, "retest reference run shows %zu and %zu windows of instances 5 and 6", bench.windows[5].size(),
           bench.windows[6].size());
@@ -1607,15 +1468,14 @@ void test_abort_endings() {
     retest_point.retest = true;
     bench.power_cycle();
     aborted_run(bench, sel, budget, retest_point);
-    run_normal(bench, kModeMarchCm | kModeRetest, sel, budget, retest_point.name + ", next run");
+    run_normal(bench, kMarchCm | kModeRetest, sel, budget, retest_point.name + ", next run");
   }
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  using Case = std::pair<std::string, std::function<void()>>;
-  const std::vector<Case> all = {
+  const std::vector<Case> cases = {
       {"retest_abort_in_wait", test_retest_abort_in_wait},
       {"rom_and_empty_retest", test_rom_and_empty_retest},
       {"segments_after_loads", test_segments_after_loads},
@@ -1625,50 +1485,5 @@ int main(int argc, char** argv) {
       {"error_endings", test_error_endings},
       {"abort_endings", test_abort_endings},
   };
-  std::vector<Case> tests;
-  int failed = 0;
-  for (int k = 1; k < argc; ++k) {
-    const std::string name = argv[k];
-    if (name[0] == '+') continue;
-    const auto found =
-        std::find_if(all.begin(), all.end(), [&](const Case& item) { return item.first == name; });
-    if (found == all.end()) {
-      std::printf("FAIL %s (no such case)\n", name.c_str());
-      ++failed;
-    } else {
-      tests.push_back(*found);
-    }
-  }
-  if (tests.empty() && failed == 0) tests = all;
-
-  int passed = 0;
-  for (const Case& test : tests) {
-    Context context;
-    context.name = test.first;
-    current = &context;
-    const auto begin = std::chrono::steady_clock::now();
-    try {
-      test.second();
-    } catch (const WatchdogExpired& error) {
-      std::printf("  WATCHDOG %s: %s\n", test.first.c_str(), error.what());
-      ++context.failures;
-    } catch (const std::exception& error) {
-      check(false, "exception: %s", error.what());
-    }
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    if (context.failures > kPrintedFailures) {
-      std::printf("  %s: %d failures in all\n", test.first.c_str(), context.failures);
-    }
-    if (context.failures == 0) {
-      ++passed;
-    } else {
-      ++failed;
-    }
-    std::printf("%s %s (%.1f s, %llu cycles)\n", context.failures == 0 ? "PASS" : "FAIL", test.first.c_str(),
-                seconds, static_cast<unsigned long long>(case_cycles));
-    case_cycles = 0;
-    std::fflush(stdout);
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(Arguments(argc, argv).names(), cases);
 }

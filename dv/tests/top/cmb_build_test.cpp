@@ -118,7 +118,7 @@ void seeded_faults(Harness& h, int inst, uint64_t& state) {
 // BUILD AND RUN REGISTERS
 
 void test_build_register() {
-  auto h = make_harness(301);
+  auto h = make_harness(301, case_bound(0));
 
   // Harness table against the build facts
   check(static_cast<uint32_t>(h->num_inst()) == build->num_inst, "harness sees %d instances",
@@ -194,7 +194,7 @@ void test_build_register() {
 // APB ABSENT
 
 void test_apb_absent() {
-  auto h = make_harness(311);
+  auto h = make_harness(311, case_bound(0));
   h->master = Master::kTap;
   uint64_t wrong_pins = 0;
   uint64_t busy_cycles = 0;
@@ -331,7 +331,7 @@ void check_functional_rom(Harness& h) {
 }
 
 void test_unbuilt_registers() {
-  auto h = make_harness(321);
+  auto h = make_harness(321, case_bound(0));
   if (!is_lean()) {
     // Every option is built, so MODE keeps its option fields
     write_ok(*h, kMode, 0x0001F805);
@@ -370,6 +370,7 @@ void test_unbuilt_registers() {
   RunSpec spec;
   spec.mode = kSrcUcode | (1u << 11);  // stop_en has no effect without diagnostics
   spec.inst_sel = 0x1;
+  arm(*h, case_bound(run_bound(predict(*h, spec, program)) + march_cm_bound(*h, all_mask())));
   check(!h->start(spec), "START refused");
   check(h->run_until([&] { return h->busy(); }, 2000), "run did not start");
   expect_write_refused(*h, kCtrl, kResume, "(RESUME while busy)");
@@ -427,7 +428,7 @@ void test_unbuilt_registers() {
 // BUILT-IN SET ON EVERY LEAN INSTANCE
 
 void test_builtin_all() {
-  auto h = make_harness(331);
+  auto h = make_harness(331, case_bound(0));
   add_faults(*h, 0, {"<x/0> 1023:31", "<^/~> 5:0 9:0", "<rr/~> 300:12", "AF alias 17 18"});
   add_faults(*h, 1, {"<v/1> 383:15", "<1/0> 100:3 101:3", "ADOF 64 3", "<00/1> 200:7"});
   add_faults(*h, 2, {"<x/1> 0:71", "<00/1> 200:40", "<^/1> 10:5 10:6", "<r/~> 255:0"});
@@ -436,6 +437,7 @@ void test_builtin_all() {
   spec.mode = kSrcSet;
   spec.inst_sel = all_mask();
   const RunOutcome want = predict(*h, spec);
+  arm(*h, case_bound(run_bound(want)));
   const RunResult seen = h->run(spec);
   compare(*h, seen, want, "faulty");
   check(want.inst_fail == all_mask(), "model INST_FAIL 0x%x, every instance has a stuck-at cell",
@@ -447,6 +449,7 @@ void test_builtin_all() {
   // Same run without faults, then one instance in several groups
   for (int i = 0; i < h->num_inst(); ++i) h->mem(i).clear_faults();
   const RunOutcome clean_want = predict(*h, spec);
+  arm(*h, case_bound(run_bound(clean_want)));
   const RunResult clean = h->run(spec);
   compare(*h, clean, clean_want, "clean");
   check(clean.inst_fail == 0, "clean run INST_FAIL 0x%x", clean.inst_fail);
@@ -454,6 +457,7 @@ void test_builtin_all() {
   h->mem(1).add_fault("<x/1> 0:0");
   spec.toggle_budget = 6;
   const RunOutcome split_want = predict(*h, spec);
+  arm(*h, case_bound(run_bound(split_want)));
   const RunResult split = h->run(spec);
   compare(*h, split, split_want, "budget 6");
   check(split_want.groups.size() == 2, "model forms %zu groups", split_want.groups.size());
@@ -469,7 +473,7 @@ void test_builtin_all() {
 // MAX BUILD: 64K x 144 WITH SMALL INSTANCES
 
 void test_max_big_instance() {
-  auto h = make_harness(341);
+  auto h = make_harness(341, case_bound(0));
   // Instance 0 is 4096 rows x 16 columns, packed {row, col}
   add_faults(*h, 0, {"<x/0> 65535:143", "<x/1> 0:0", "<^/~> 4096:70 4097:70", "<v/1> 32768:1",
                      "<1/0> 1000:7 1001:7", "ADOF 12345 15"});
@@ -481,6 +485,7 @@ void test_max_big_instance() {
   RunSpec spec;
   spec.mode = kMarchCm;
   spec.inst_sel = (1u << 0) | (1u << 1) | (1u << 5) | (1u << 10) | (1u << 16);
+  arm(*h, case_bound(march_cm_bound(*h, spec.inst_sel)));
   const RunOutcome want = predict(*h, spec);
   const auto begin = std::chrono::steady_clock::now();
   const RunResult seen = h->run(spec);
@@ -506,7 +511,7 @@ void test_max_big_instance() {
 // MAX BUILD: MARCH C- ON EVERY INSTANCE
 
 void test_max_all_march() {
-  auto h = make_harness(351);
+  auto h = make_harness(351, case_bound(0));
   uint64_t state = 0x5EED0351ull;
   for (int i = 0; i < h->num_inst(); ++i) seeded_faults(*h, i, state);
   // Corners of the non-power-of-two instances: the last word seen in a down pass
@@ -518,6 +523,7 @@ void test_max_all_march() {
   RunSpec spec;
   spec.mode = kMarchCm;
   spec.inst_sel = all_mask() & ~1u;
+  arm(*h, case_bound(march_cm_bound(*h, spec.inst_sel)));
   const RunOutcome want = predict(*h, spec);
   const RunResult seen = h->run(spec);
   compare(*h, seen, want, "instances 1 to 31");
@@ -545,6 +551,7 @@ void test_max_all_march() {
   }
   spec.inst_sel = shallow;
   spec.toggle_budget = 8;
+  arm(*h, case_bound(march_cm_bound(*h, spec.inst_sel, spec.toggle_budget)));
   const RunOutcome split_want = predict(*h, spec);
   const RunResult split = h->run(spec);
   compare(*h, split, split_want, "budget 8");
@@ -564,7 +571,7 @@ void test_max_all_march() {
 // TAP ACCESS AND A CORE RESET IN MID-RUN
 
 void test_tap_and_reset() {
-  auto h = make_harness(361);
+  auto h = make_harness(361, case_bound(0));
   h->master = Master::kTap;
   const uint32_t sel = is_lean() ? all_mask() : ((1u << 1) | (1u << 3) | (1u << 6) | (1u << 17));
   for (int i = 0; i < h->num_inst(); ++i) {
@@ -621,6 +628,7 @@ void test_tap_and_reset() {
   spec.mode = kSrcUcode;
   spec.inst_sel = sel;
   const RunOutcome first_want = predict(*h, spec, program);
+  arm(*h, case_bound(5 * run_bound(first_want)));  // five starts, two of them cut short
   const RunResult first = run(spec);
   compare(*h, first, first_want, "first run");
   check(h->irq(), "done interrupt with IRQ_EN.done");

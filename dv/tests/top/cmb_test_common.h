@@ -57,12 +57,22 @@ constexpr uint32_t kLogRec = 0x100;
 constexpr uint32_t kRaStatus = 0x060;
 constexpr uint32_t kRaVerdictLo = 0x061;
 constexpr uint32_t kRaVerdictHi = 0x062;
+constexpr uint32_t kRetestVerdictLo = 0x063;
+constexpr uint32_t kRetestVerdictHi = 0x064;
 constexpr uint32_t kChainCtrl = 0x070;
+constexpr uint32_t kChainStatus = 0x071;
+constexpr uint32_t kChainInst = 0x072;
+constexpr uint32_t kChainWord = 0x074;
 constexpr uint32_t kFuseCmd = 0x0C0;
 constexpr uint32_t kFuseStatus = 0x0C1;
 constexpr uint32_t kFuseRetry = 0x0C2;
+constexpr uint32_t kFuseSense = 0x0C3;
+constexpr uint32_t kFusePulse = 0x0C4;
+constexpr uint32_t kFuseImage = 0x0C8;
 constexpr uint32_t kRomStatus = 0x0E0;
 constexpr uint32_t kMisrPoly = 0x0E1;
+constexpr uint32_t kRomSig = 0x0E8;
+constexpr uint32_t kRomExp = 0x0EC;
 constexpr uint32_t kRepairWord = 0x200;
 
 constexpr uint32_t kIdValue = 0x434D4201;
@@ -85,13 +95,16 @@ constexpr uint32_t kStOverweight = 1u << 16;
 constexpr uint32_t kStRaValid = 1u << 17;
 constexpr uint32_t kStFuseBusy = 1u << 18;
 constexpr uint32_t kStRepairValid = 1u << 19;
+constexpr uint32_t kStRunBits = 0x00000F7F;  // ready to err_code
 
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqError = 1u << 1;
 constexpr uint32_t kIrqStopped = 1u << 2;
 constexpr uint32_t kIrqFuse = 1u << 3;
 
-// CHAIN_CTRL and FUSE_STATUS fields
+// RA_STATUS, CHAIN_CTRL and FUSE_STATUS fields
+constexpr uint32_t kRaValid = 1u << 0;
+constexpr uint32_t kRaRetest = 1u << 2;
 constexpr uint32_t kCapture = 1u << 0;
 constexpr uint32_t kFsBusy = 1u << 0;
 
@@ -106,6 +119,7 @@ constexpr uint32_t kSrcUcode = 2;
 constexpr uint32_t kSrcRom = 3;
 constexpr uint32_t mode_of(uint32_t src, uint32_t alg = 0) { return src | (alg << 2); }
 constexpr uint32_t kMarchCm = mode_of(kSrcOne, 0);
+constexpr uint32_t stop_bits(uint32_t stop_n) { return (1u << 11) | ((stop_n & 0xF) << 12); }
 
 // MICROCODE OPERATIONS
 const Op kW0{kWrite, 0};
@@ -189,10 +203,66 @@ inline void check_assertions(Harness& h, uint64_t before = 0) {
   check(errors == 0, "%llu assertion errors", static_cast<unsigned long long>(errors));
 }
 
-inline std::unique_ptr<Harness> make_harness(uint64_t seed) {
+// WATCHED HARNESS
+// Every harness from make_harness ends the case at watchdog_limit and adds its
+// assertion errors after the first reset to harness_assertions.
+inline uint64_t watchdog_limit = 0;
+inline uint64_t harness_assertions = 0;
+
+// Allowance of the first reset. Its power-on load takes at most four attempts of
+// 2,820 cycles at the reset values.
+constexpr uint64_t kResetCycles = 100000;
+
+inline void arm(Harness& h, uint64_t cycles) { watchdog_limit = h.cycle() + cycles; }
+
+// Armed for the given cycles after the first reset
+inline std::unique_ptr<Harness> make_harness(uint64_t seed, uint64_t cycles) {
   auto harness = std::make_unique<Harness>(seed);
+  auto seen = std::make_shared<uint64_t>(UINT64_MAX);
+  harness->add_monitor([seen](Harness& edge) {
+    if (*seen == UINT64_MAX) return;
+    const uint64_t errors = edge.assertion_errors();
+    harness_assertions += errors - *seen;
+    *seen = errors;
+  });
+  add_watchdog(*harness, &watchdog_limit);
+  arm(*harness, kResetCycles);
   harness->reset_all();
+  *seen = note_reset_assertions(*harness);
+  arm(*harness, cycles);
   return harness;
+}
+
+// WATCHDOG BOUNDS
+// A case is armed for twice the cycles that the specification gives for its runs,
+// plus kTrafficCycles for register accesses, resets and waits. That allowance is
+// about 1,000 TAP accesses, each of about 110 TCK cycles at a ninth of the i_clk rate.
+constexpr uint64_t kTrafficCycles = 1000000;
+
+inline uint64_t case_bound(uint64_t run_cycles) { return 2 * run_cycles + kTrafficCycles; }
+
+// March C- takes 10N + 64 cycles per group, N the depth of its deepest instance
+inline uint64_t march_cm_bound(Harness& h, uint32_t sel, uint32_t toggle_budget = 0xFFFF) {
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
+  uint32_t overweight = 0;
+  uint64_t cycles = 0;
+  for (const uint32_t group :
+       RefModel::form_groups(shapes, sel & h.all_inst_mask(), toggle_budget, &overweight)) {
+    uint32_t depth = 0;
+    for (int i = 0; i < h.num_inst(); ++i) {
+      if ((group >> i) & 1u) depth = std::max(depth, h.shape(i).depth);
+    }
+    cycles += 10ull * depth + 64;
+  }
+  return cycles;
+}
+
+// Other runs take a cycle per slot and pause cycle, at most 3 more per step for
+// idle slots between elements, and 64 more per group to form and drain it
+inline uint64_t run_bound(const RunOutcome& want) {
+  const uint64_t groups = std::max<size_t>(want.groups.size(), 1);
+  return want.slots + want.pause_cycles + 3ull * want.steps + 64 * groups;
 }
 
 // CASE SELECTION AND RUN
@@ -387,6 +457,9 @@ inline void expect_read_refused(Harness& h, Master via, uint32_t addr) {
 inline uint32_t read_ok(Harness& h, uint32_t addr) { return read_ok(h, h.master, addr); }
 inline void write_ok(Harness& h, uint32_t addr, uint32_t data) { write_ok(h, h.master, addr, data); }
 inline bool read_refused(Harness& h, uint32_t addr) { return read_refused(h, h.master, addr); }
+inline bool write_refused(Harness& h, uint32_t addr, uint32_t data) {
+  return write_refused(h, h.master, addr, data);
+}
 inline void expect_write_refused(Harness& h, uint32_t addr, uint32_t data, const char* what = "") {
   expect_write_refused(h, h.master, addr, data, what);
 }
@@ -416,10 +489,12 @@ inline uint64_t splitmix(uint64_t& state) {
 }
 
 inline RunConfig make_config(Harness& h, uint32_t mode, uint32_t sel,
-                             const std::vector<uint64_t>& program = {}) {
+                             const std::vector<uint64_t>& program = {},
+                             uint32_t toggle_budget = 0xFFFF) {
   RunConfig config;
   config.mode = mode;
   config.inst_sel = sel & h.all_inst_mask();
+  config.toggle_budget = toggle_budget;
   for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
   return config;
 }
@@ -432,7 +507,7 @@ inline RunConfig make_config(Harness& h, const RunSpec& spec,
   return config;
 }
 
-inline RunSpec spec_of(const RunConfig& config, uint64_t timeout) {
+inline RunSpec spec_of(const RunConfig& config, uint64_t timeout = RunSpec{}.timeout_cycles) {
   RunSpec spec;
   spec.mode = config.mode;
   spec.inst_sel = config.inst_sel;
@@ -448,6 +523,10 @@ inline bool load_run_program(Harness& h, const RunConfig& config) {
   std::vector<uint64_t> program(config.ucode.begin(), config.ucode.end());
   while (program.size() > 1 && program.back() == 0 && program[program.size() - 2] == 0) program.pop_back();
   return h.load_ucode(program);
+}
+
+inline void load_program(Harness& h, const RunConfig& config) {
+  check(!load_run_program(h, config), "microcode load refused");
 }
 
 inline std::vector<MemModel> snapshot(Harness& h) {
@@ -611,10 +690,19 @@ inline OpenOcdRun run_openocd(Harness& h, const std::string& config_file,
 
   int status = 0;
   bool exited = false;
-  run.quit = h.bitbang_serve(120.0, max_cycles, [&] {
-    exited = waitpid(child, &status, WNOHANG) == child;
-    return !exited;
-  });
+  try {
+    run.quit = h.bitbang_serve(120.0, max_cycles, [&] {
+      exited = waitpid(child, &status, WNOHANG) == child;
+      return !exited;
+    });
+  } catch (...) {
+    // A watchdog leaves the client connected, so it is stopped before the case ends
+    if (!exited) {
+      kill(child, SIGKILL);
+      waitpid(child, &status, 0);
+    }
+    throw;
+  }
   for (int k = 0; k < 100 && !exited; ++k) {
     exited = waitpid(child, &status, WNOHANG) == child;
     if (!exited) std::this_thread::sleep_for(std::chrono::milliseconds(100));

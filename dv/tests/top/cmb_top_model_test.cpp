@@ -101,6 +101,7 @@ RunResult run_compared(Harness& h, const RunConfig& config, const char* label, R
   check(!h.reg_write(kByteMask, config.byte_mask), "%s: BYTE_MASK write refused", label);
   const auto model_begin = std::chrono::steady_clock::now();
   const RunOutcome want = predict(h, config);
+  arm(h, case_bound(run_bound(want)));
   const auto rtl_begin = std::chrono::steady_clock::now();
 
   const RunSpec spec = spec_of(config, want.slots + want.pause_cycles + 8 * uint64_t(want.steps) + 20000);
@@ -134,7 +135,7 @@ RunResult run_compared(Harness& h, const RunConfig& config, const char* label, R
 // BUILT-IN SET ON EVERY INSTANCE
 
 void test_builtin_all_default() {
-  auto h = make_harness(201);
+  auto h = make_harness(201, case_bound(0));
   const uint32_t sel = h->all_inst_mask();
   inject(*h, sel, 1, 4);
   RunOutcome want;
@@ -152,7 +153,7 @@ void test_builtin_all_default() {
 // Instances 1 to 6 only, so that elements are 2,048 long. The set test above runs the
 // four algorithms over instances 0 and 7 as well.
 void test_builtin_each_alg() {
-  auto h = make_harness(202);
+  auto h = make_harness(202, case_bound(0));
   const uint32_t sel = 0x7E;
   for (uint32_t alg = 0; alg < 4; ++alg) {
     inject(*h, sel, 10 + alg, 3);
@@ -180,7 +181,7 @@ std::vector<uint64_t> every_mode_program() {
 }
 
 void test_ucode_all_default() {
-  auto h = make_harness(203);
+  auto h = make_harness(203, case_bound(0));
   const uint32_t sel = h->all_inst_mask();
   inject(*h, sel, 3, 4);
   RunOutcome want;
@@ -193,7 +194,7 @@ void test_ucode_all_default() {
 // GROUPS FROM THE TOGGLE BUDGET
 
 void test_groups_by_budget() {
-  auto h = make_harness(204);
+  auto h = make_harness(204, case_bound(0));
   const uint32_t sel = h->all_inst_mask();
 
   // Weights 8, 12, 3, 1, 10, 24, 4, 5. Budget 16 worked through by hand: {0, 2, 3, 6}
@@ -255,7 +256,7 @@ uint32_t last_word(const InstShape& shape) {
 }
 
 void test_mixed_shapes_down() {
-  auto h = make_harness(205);
+  auto h = make_harness(205, case_bound(0));
 
   // Six compare reads per word, each element visits every in-range word once
   const std::vector<uint64_t> program = {element(true, false, kComplement, 0, {kW0}),
@@ -295,7 +296,7 @@ void test_mixed_shapes_down() {
 // BYTE MASK
 
 void test_byte_mask() {
-  auto h = make_harness(206);
+  auto h = make_harness(206, case_bound(0));
   const int wide = 5;   // 1536 x 144
   const int bytes = 6;  // 256 x 40, byte write
   const uint32_t sel = (1u << wide) | (1u << bytes);

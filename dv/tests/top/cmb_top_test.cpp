@@ -17,10 +17,18 @@ const uint32_t kMarchRaw = mode_of(kSrcOne, 1);
 
 void wait_busy(Harness& h) { h.run_until([&] { return h.busy(); }, 2000); }
 
+// START of March C- without waiting for done
+void start_march(Harness& h, uint32_t sel) {
+  RunSpec spec;
+  spec.mode = kMarchCm;
+  spec.inst_sel = sel;
+  check(!h.start(spec), "START");
+}
+
 // REGISTER ACCESS
 
 void test_reg_access(Master via) {
-  auto h = make_harness(11 + static_cast<int>(via));
+  auto h = make_harness(11 + static_cast<int>(via), case_bound(0));
   h->master = via;
 
   check(read_ok(*h, via, kId) == kIdValue, "ID");
@@ -91,7 +99,7 @@ void test_reg_access(Master via) {
 // BOTH MASTERS ON ONE REGISTER
 
 void test_hammer() {
-  auto h = make_harness(21);
+  auto h = make_harness(21, case_bound(0));
   ApbBfm& apb = h->apb();
 
   // APB writes a rising count while the TAP reads: TAP sees no value twice out of order
@@ -165,7 +173,8 @@ void test_hammer() {
 // WRITES REFUSED WHILE BUSY
 
 void test_busy_refusals(Master via) {
-  auto h = make_harness(31 + static_cast<int>(via));
+  // The run is aborted, so only the register traffic counts
+  auto h = make_harness(31 + static_cast<int>(via), case_bound(0));
   h->master = Master::kApb;
   const std::vector<uint64_t> program = {pause(0x00FFFFFF), end()};
   check(!h->load_ucode(program), "load");
@@ -223,7 +232,7 @@ struct ErrorCase {
 };
 
 void test_error_codes() {
-  auto h = make_harness(41);
+  auto h = make_harness(41, case_bound(0));
   const uint64_t illegal = uint64_t(7) << 44;
   const uint64_t element_mode3 = element(false, false, 0, 0, {kW0}) | (uint64_t(3) << 40);
   std::vector<uint64_t> all_pause(64, pause(0));
@@ -251,8 +260,9 @@ void test_error_codes() {
     spec.inst_sel = 0x8;
     spec.step_budget = error_case.step_budget;
     spec.timeout_cycles = 200000;
-    const RunResult result = h->run(spec);
     const RunOutcome predicted = predict(*h, spec, error_case.program);
+    arm(*h, case_bound(run_bound(predicted)));
+    const RunResult result = h->run(spec);
     check(!result.timeout, "%s hangs", error_case.name);
     check((result.status & (kStDone | kStError)) == (kStDone | kStError) &&
               result.err_code == error_case.expected,
@@ -264,6 +274,7 @@ void test_error_codes() {
           predicted.steps);
   }
 
+  arm(*h, case_bound(march_cm_bound(*h, 0x8)));
   RunSpec none;
   none.mode = kMarchCm;
   none.inst_sel = 0;
@@ -281,10 +292,11 @@ void test_error_codes() {
 // ABORT AND RESTART
 
 void test_abort_restart() {
-  auto h = make_harness(51);
+  auto h = make_harness(51, case_bound(0));
   h->mem(0).add_fault("<x/0> 100:3");
   h->mem(2).add_fault("<x/1> 1023:0");
   const uint32_t sel = 0x7;
+  arm(*h, case_bound(3 * march_cm_bound(*h, sel)));
   const RunOutcome predicted = predict(*h, make_config(*h, kMarchCm, sel));
   const RunResult clean = h->run(kMarchCm, sel);
   check(!clean.timeout, "clean run timeout");
@@ -294,10 +306,7 @@ void test_abort_restart() {
   }
 
   // Abort by TAP part way into an element, from the TAP
-  RunSpec spec;
-  spec.mode = kMarchCm;
-  spec.inst_sel = sel;
-  check(!h->start(spec), "START");
+  start_march(*h, sel);
   h->clock(15000 + 7);
   check(h->busy(), "not busy before abort");
   const RegResult abort = h->reg(Master::kTap, true, kCtrl, kAbort);
@@ -320,10 +329,12 @@ void test_abort_restart() {
 // RESET DURING A RETENTION PAUSE
 
 void test_reset_in_pause() {
-  auto h = make_harness(61);
+  auto h = make_harness(61, case_bound(0));
   h->mem(3).add_fault("<1T/0> 10:2 T=40000");
   const std::vector<uint64_t> program = {element(false, false, kLinear, 0, {kW1}), pause(99999),
                                          element(false, false, kLinear, 0, {kR1}), end()};
+  const RunOutcome outcome = predict(*h, make_config(*h, mode_of(kSrcUcode), 0x8, program));
+  arm(*h, case_bound(3 * run_bound(outcome)));
   check(!h->load_ucode(program), "load");
   const RunResult clean = h->run(mode_of(kSrcUcode), 0x8);
   check(!clean.timeout && clean.fail_count[3] == 1, "clean FAIL_COUNT[3] %u expected 1",
@@ -378,16 +389,53 @@ void functional_roundtrip(Harness& h, int inst, uint32_t addr, uint64_t pattern,
   h.clock(2);
 }
 
+// RESET RELEASE
+using ResetPin = void (Harness::*)(bool);
+
+// APB write of IRQ_EN posted in the first cycle after a reset of 10 cycles ends
+ApbBfm::Transfer apb_write_at_release(Harness& h, ResetPin reset, uint32_t data) {
+  (h.*reset)(false);
+  h.clock(10);
+  ApbBfm::Transfer write;
+  write.write = true;
+  write.addr = kIrqEn;
+  write.wdata = data;
+  (h.*reset)(true);
+  const size_t index = h.apb().post(write);
+  h.apb().wait_idle();
+  return h.apb().results()[index];
+}
+
+// REGACC response after at least 8 TCK in Run-Test/Idle, polled while pending
+uint64_t poll_response(Harness& h) {
+  h.tap().idle(8);
+  uint64_t response = h.tap().poll();
+  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
+    h.tap().idle(8);
+    response = h.tap().poll();
+  }
+  return response;
+}
+
+// TAP write of IRQ_EN shifted during a reset of 10 cycles and parked in Pause-DR,
+// with its Update-DR in the first TCK cycle after the reset ends
+uint64_t tap_write_at_release(Harness& h, ResetPin reset, uint32_t data) {
+  (h.*reset)(false);
+  h.clock(10);
+  h.tap().launch_parked(true, kIrqEn, data);
+  (h.*reset)(true);
+  h.tap().unpark();
+  return poll_response(h);
+}
+
 void test_core_reset_alone() {
-  auto h = make_harness(71);
+  auto h = make_harness(71, case_bound(0));
   const uint32_t sel = 0x3;
+  arm(*h, case_bound(3 * march_cm_bound(*h, sel)));
   h->mem(1).add_fault("<x/1> 77:9");
   const RunResult clean = h->run(kMarchCm, sel);
 
-  RunSpec spec;
-  spec.mode = kMarchCm;
-  spec.inst_sel = sel;
-  check(!h->start(spec), "START");
+  start_march(*h, sel);
   h->clock(9000);
 
   // APB transfer stalls while the core is in reset
@@ -424,16 +472,7 @@ void test_core_reset_alone() {
   check(read_ok(*h, Master::kApb, kIrqEn) == 0, "TAP write during reset was performed");
 
   // APB access in the first cycle after the reset ends
-  h->set_rst_n(false);
-  h->clock(10);
-  ApbBfm::Transfer write_en;
-  write_en.write = true;
-  write_en.addr = kIrqEn;
-  write_en.wdata = 0x6;
-  h->set_rst_n(true);
-  const size_t first = h->apb().post(write_en);
-  h->apb().wait_idle();
-  const ApbBfm::Transfer& first_write = h->apb().results()[first];
+  const ApbBfm::Transfer first_write = apb_write_at_release(*h, &Harness::set_rst_n, 0x6);
   const uint32_t irq_en_after = read_ok(*h, Master::kApb, kIrqEn);
   check(first_write.slverr == (irq_en_after == 0) && (irq_en_after == 0 || irq_en_after == 0x6),
         "APB write in the first cycle after reset: slverr %d, IRQ_EN 0x%x", first_write.slverr,
@@ -444,17 +483,7 @@ void test_core_reset_alone() {
   check(second.ok() && read_ok(*h, Master::kApb, kIrqEn) == 0x6, "next APB write after reset");
 
   // TAP Update-DR in the first TCK cycle after the reset ends
-  h->set_rst_n(false);
-  h->clock(10);
-  h->tap().launch_parked(true, kIrqEn, 0x9);
-  h->set_rst_n(true);
-  h->tap().unpark();
-  h->tap().idle(8);
-  uint64_t response = h->tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h->tap().idle(8);
-    response = h->tap().poll();
-  }
+  const uint64_t response = tap_write_at_release(*h, &Harness::set_rst_n, 0x9);
   const RegResult parked = TapBfm::decode(response);
   const uint32_t irq_en = read_ok(*h, Master::kApb, kIrqEn);
   const bool performed = irq_en == 0x9;
@@ -473,15 +502,13 @@ void test_core_reset_alone() {
 // TAP RESET ALONE
 
 void test_tap_reset_alone() {
-  auto h = make_harness(81);
+  auto h = make_harness(81, case_bound(0));
   const uint32_t sel = 0x2;
+  arm(*h, case_bound(2 * march_cm_bound(*h, sel)));
   h->mem(1).add_fault("<x/0> 5:5");
   const RunResult clean = h->run(kMarchCm, sel);
 
-  RunSpec spec;
-  spec.mode = kMarchCm;
-  spec.inst_sel = sel;
-  check(!h->start(spec), "START");
+  start_march(*h, sel);
   h->clock(3000);
 
   // TAP request in flight, then i_trst_n
@@ -516,12 +543,10 @@ void test_tap_reset_alone() {
 // POWER-ON RESET ALONE
 
 void test_por_alone() {
-  auto h = make_harness(91);
+  auto h = make_harness(91, case_bound(0));
+  arm(*h, case_bound(2 * march_cm_bound(*h, 0x1)));
   write_ok(*h, Master::kApb, kMode, kMarchCm);
-  RunSpec spec;
-  spec.mode = kMarchCm;
-  spec.inst_sel = 0x1;
-  check(!h->start(spec), "START");
+  start_march(*h, 0x1);
   h->clock(5000);
   ApbBfm::Transfer read_mode;
   read_mode.addr = kMode;
@@ -542,34 +567,14 @@ void test_por_alone() {
   check(read_ok(*h, Master::kTap, kId) == kIdValue, "TAP after power-on reset");
 
   // APB write in the first cycle after the power-on reset ends
-  h->set_por_n(false);
-  h->clock(10);
-  ApbBfm::Transfer write_en;
-  write_en.write = true;
-  write_en.addr = kIrqEn;
-  write_en.wdata = 0x3;
-  h->set_por_n(true);
-  const size_t first = h->apb().post(write_en);
-  h->apb().wait_idle();
-  const ApbBfm::Transfer& first_write = h->apb().results()[first];
+  const ApbBfm::Transfer first_write = apb_write_at_release(*h, &Harness::set_por_n, 0x3);
   const uint32_t irq_en = read_ok(*h, Master::kApb, kIrqEn);
   check(first_write.slverr == (irq_en == 0) && (irq_en == 0 || irq_en == 0x3),
         "APB write in the first cycle after power-on reset: slverr %d, IRQ_EN 0x%x",
         first_write.slverr, irq_en);
 
   // TAP access in the first TCK cycle after the power-on reset ends
-  h->set_por_n(false);
-  h->clock(10);
-  h->tap().launch_parked(true, kIrqEn, 0x5);
-  h->set_por_n(true);
-  h->tap().unpark();
-  h->tap().idle(8);
-  uint64_t response = h->tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h->tap().idle(8);
-    response = h->tap().poll();
-  }
-  const RegResult parked = TapBfm::decode(response);
+  const RegResult parked = TapBfm::decode(tap_write_at_release(*h, &Harness::set_por_n, 0x5));
   const bool performed = read_ok(*h, Master::kApb, kIrqEn) == 0x5;
   check(parked.done && performed == parked.ok(),
         "TAP write at power-on reset release: response ok %d, performed %d", parked.ok(),
@@ -584,7 +589,8 @@ void test_por_alone() {
 // DR-7: NO REQUEST REPEATED ACROSS A ONE-SIDED RESET
 
 void test_no_repeat() {
-  auto h = make_harness(101);
+  auto h = make_harness(101, case_bound(0));
+  arm(*h, case_bound(3 * march_cm_bound(*h, 0x8)));
   int runs_started = 0;
   bool was_busy = false;
   h->add_monitor([&](Harness& harness) {
@@ -657,13 +663,7 @@ void test_no_repeat() {
   h->clock(30);
   h->set_rst_n(true);
   h->clock(200);
-  h->tap().idle(8);
-  uint64_t response = h->tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h->tap().idle(8);
-    response = h->tap().poll();
-  }
-  const RegResult in_flight = TapBfm::decode(response);
+  const RegResult in_flight = TapBfm::decode(poll_response(*h));
   const uint32_t ucode_addr = read_ok(*h, Master::kApb, kUcodeAddr);
   check(ucode_addr == 30 || ucode_addr == 0 || ucode_addr == 1,
         "UCODE_ADDR %u after an interrupted UCODE_HI write", ucode_addr);
@@ -677,11 +677,12 @@ void test_no_repeat() {
 // TEST MODE AND THE FUNCTIONAL PORT
 
 void test_test_mode() {
-  auto h = make_harness(111);
+  auto h = make_harness(111, case_bound(0));
   functional_roundtrip(*h, 2, 40, 0xBEEF, "before the run");
   functional_roundtrip(*h, 4, 600, 0x1122334455667788ull, "before the run");
 
   const uint32_t sel = 0x16;  // instances 1, 2 and 4
+  arm(*h, case_bound(march_cm_bound(*h, sel)));
   int violations = 0;
   int unselected_high = 0;
   int bypass_wrong = 0;
@@ -703,10 +704,7 @@ void test_test_mode() {
     }
   });
 
-  RunSpec spec;
-  spec.mode = kMarchCm;
-  spec.inst_sel = sel;
-  check(!h->start(spec), "START");
+  start_march(*h, sel);
   h->clock(2000);
   functional_roundtrip(*h, 0, 1000, 0xCAFEF00Dull, "during a run of other instances");
   functional_roundtrip(*h, 7, 8000, 0x12345, "during a run of other instances");
@@ -728,7 +726,10 @@ void test_test_mode() {
 // TARGETS
 
 void test_targets() {
-  auto h = make_harness(121);
+  auto h = make_harness(121, case_bound(0));
+  uint64_t runs = march_cm_bound(*h, 0xF);
+  for (int i = 0; i < 4; ++i) runs += march_cm_bound(*h, 1u << i);
+  arm(*h, case_bound(runs));
   uint32_t alone[4] = {};
   uint32_t deepest = 0;
   for (int i = 0; i < 4; ++i) {
@@ -758,7 +759,8 @@ void test_targets() {
 // FAULT CORNER CASES
 
 void test_garbage() {
-  auto h = make_harness(131);
+  auto h = make_harness(131, case_bound(0));
+  arm(*h, case_bound(march_cm_bound(*h, 0x4)));
   h->mem(2).add_fault("GARBAGE");
   const RunOutcome predicted = predict(*h, make_config(*h, kMarchCm, 0x4));
   const RunResult result = h->run(kMarchCm, 0x4);
@@ -775,7 +777,7 @@ void test_garbage() {
 }
 
 void test_last_word_down() {
-  auto h = make_harness(141);
+  auto h = make_harness(141, case_bound(0));
   // Instances 4 and 5 have 160 and 384 rows, so their last words sit below a power of two
   h->mem(4).add_fault("<x/1> 639:5");
   h->mem(5).add_fault("<x/0> 1535:140");
@@ -788,6 +790,7 @@ void test_last_word_down() {
   check(!h->load_ucode(program), "load");
   for (const uint32_t sel : {0x30u, 0x31u}) {
     const RunOutcome predicted = predict(*h, make_config(*h, mode_of(kSrcUcode), sel, program));
+    arm(*h, case_bound(run_bound(predicted)));
     const RunResult result = h->run(mode_of(kSrcUcode), sel);
     check(!result.timeout && (result.status & kStError) == 0, "status 0x%08x", result.status);
     for (const int i : {4, 5}) {
@@ -808,7 +811,8 @@ void test_last_word_down() {
 }
 
 void test_drdf() {
-  auto h = make_harness(151);
+  auto h = make_harness(151, case_bound(0));
+  arm(*h, case_bound(march_cm_bound(*h, 0x8)));
   h->mem(3).add_fault("<rr/~> 200:4");
   const RunOutcome cm_model = predict(*h, make_config(*h, kMarchCm, 0x8));
   const RunResult cm = h->run(kMarchCm, 0x8);
@@ -816,6 +820,7 @@ void test_drdf() {
         "March C- sees the DRDF: FAIL_COUNT %u model %u", cm.fail_count[3],
         cm_model.fail_count[3]);
   const RunOutcome raw_model = predict(*h, make_config(*h, kMarchRaw, 0x8));
+  arm(*h, case_bound(run_bound(raw_model)));
   const RunResult raw = h->run(kMarchRaw, 0x8);
   check(raw.fail_count[3] > 0, "March RAW misses the DRDF");
   check(raw.fail_count[3] == raw_model.fail_count[3], "March RAW FAIL_COUNT %u model %u",
@@ -828,7 +833,7 @@ void test_drdf() {
 // OPENOCD OVER REMOTE_BITBANG
 
 void test_openocd(const std::string& config, const std::string& log) {
-  auto h = make_harness(161);
+  auto h = make_harness(161, case_bound(0));
   const OpenOcdRun run = run_openocd(*h, config, log, 200000000ull);
   if (!run.started) return;
   const std::string& text = run.log;
