@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cctype>
 #include <fstream>
-#include <regex>
 #include <sstream>
 #include <stdexcept>
 #include <unordered_map>
@@ -14,40 +13,6 @@ namespace cmb {
 
 int Bits::popcount() const {
   return __builtin_popcountll(w[0]) + __builtin_popcountll(w[1]) + __builtin_popcountll(w[2]);
-}
-
-Bits Bits::operator^(const Bits& o) const {
-  Bits r;
-  for (int i = 0; i < 3; i++) r.w[i] = w[i] ^ o.w[i];
-  return r;
-}
-
-Bits Bits::operator&(const Bits& o) const {
-  Bits r;
-  for (int i = 0; i < 3; i++) r.w[i] = w[i] & o.w[i];
-  return r;
-}
-
-Bits Bits::operator|(const Bits& o) const {
-  Bits r;
-  for (int i = 0; i < 3; i++) r.w[i] = w[i] | o.w[i];
-  return r;
-}
-
-Bits Bits::operator~() const {
-  Bits r;
-  for (int i = 0; i < 3; i++) r.w[i] = ~w[i];
-  return r;
-}
-
-Bits Bits::ones(int width) {
-  Bits r;
-  for (int i = 0; i < 3; i++) {
-    int lo = i * 64;
-    if (width >= lo + 64) r.w[i] = ~uint64_t(0);
-    else if (width > lo) r.w[i] = (uint64_t(1) << (width - lo)) - 1;
-  }
-  return r;
 }
 
 Bits Bits::from_hex(const std::string& hex) {
@@ -79,35 +44,6 @@ std::string Bits::hex(int width) const {
   return s;
 }
 
-// SHAPE
-
-static uint32_t clog2(uint32_t v) {
-  uint32_t r = 0;
-  while ((uint32_t(1) << r) < v) r++;
-  return r;
-}
-
-uint32_t InstShape::bank_w() const { return clog2(banks); }
-uint32_t InstShape::row_w() const { return clog2(rows); }
-uint32_t InstShape::col_w() const { return clog2(colmux); }
-
-uint32_t InstShape::pack(uint32_t bank, uint32_t row, uint32_t col) const {
-  return (bank << (row_w() + col_w())) | (row << col_w()) | col;
-}
-
-void InstShape::unpack(uint32_t addr, uint32_t& bank, uint32_t& row, uint32_t& col) const {
-  col = addr & ((uint32_t(1) << col_w()) - 1);
-  row = (addr >> col_w()) & ((uint32_t(1) << row_w()) - 1);
-  bank = (addr >> (row_w() + col_w())) & ((uint32_t(1) << bank_w()) - 1);
-}
-
-bool InstShape::in_range(uint32_t addr) const {
-  if (addr >= (uint32_t(1) << aw())) return false;
-  uint32_t bank, row, col;
-  unpack(addr, bank, row, col);
-  return bank < banks && row < rows && col < colmux;
-}
-
 // CONFIGURATION PACKAGE READER
 
 static uint32_t sv_number(const std::string& text) {
@@ -120,6 +56,18 @@ static uint32_t sv_number(const std::string& text) {
   std::string digits = t.substr(tick + 2);
   int radix = base == 'h' ? 16 : base == 'b' ? 2 : base == 'o' ? 8 : 10;
   return static_cast<uint32_t>(std::stoul(digits, nullptr, radix));
+}
+
+static size_t skip_space(const std::string& text, size_t at) {
+  while (at < text.size() && std::isspace(static_cast<unsigned char>(text[at]))) at++;
+  return at;
+}
+
+static std::string trim(const std::string& text) {
+  size_t end = text.size();
+  while (end > 0 && std::isspace(static_cast<unsigned char>(text[end - 1]))) end--;
+  const size_t begin = skip_space(text, 0);
+  return begin < end ? text.substr(begin, end - begin) : std::string();
 }
 
 std::vector<InstShape> load_cfg_pkg(const std::string& path) {
@@ -137,18 +85,30 @@ std::vector<InstShape> load_cfg_pkg(const std::string& path) {
   auto rom = text.find("ROM[NUM_ROM]", table);
   std::string body = text.substr(table, rom == std::string::npos ? std::string::npos : rom - table);
 
+  // Entries run from "'{ depth:" to the next closing brace
   std::vector<InstShape> shapes;
-  std::regex entry(R"('\{\s*depth\s*:([^}]*)\})");
-  std::regex field(R"((\w+)\s*:\s*([^,]+))");
-  for (auto it = std::sregex_iterator(body.begin(), body.end(), entry); it != std::sregex_iterator(); ++it) {
-    std::string fields = "depth:" + (*it)[1].str();
+  for (size_t at = body.find("'{"); at != std::string::npos; at = body.find("'{", at + 1)) {
+    size_t p = skip_space(body, at + 2);
+    if (body.compare(p, 5, "depth") != 0) continue;
+    p = skip_space(body, p + 5);
+    if (p >= body.size() || body[p] != ':') continue;
+    const size_t close = body.find('}', p);
+    if (close == std::string::npos) break;
+    const std::string fields = "depth:" + body.substr(p + 1, close - p - 1);
+    at = close;
+
     InstShape s;
     for (int c = 0; c < 16; c++) s.col_map[c] = static_cast<uint8_t>(c);
     for (int b = 0; b < 144; b++) s.bit_map[b] = static_cast<uint8_t>(b);
-    for (auto f = std::sregex_iterator(fields.begin(), fields.end(), field); f != std::sregex_iterator(); ++f) {
-      std::string key = (*f)[1].str();
-      std::string value = (*f)[2].str();
-      while (!value.empty() && std::isspace(static_cast<unsigned char>(value.back()))) value.pop_back();
+    for (size_t from = 0; from < fields.size();) {
+      size_t comma = fields.find(',', from);
+      if (comma == std::string::npos) comma = fields.size();
+      const std::string item = fields.substr(from, comma - from);
+      from = comma + 1;
+      const size_t colon = item.find(':');
+      if (colon == std::string::npos) continue;
+      const std::string key = trim(item.substr(0, colon));
+      const std::string value = trim(item.substr(colon + 1));
       if (key == "col_map") {
         if (value.find("gray") != std::string::npos)
           for (int c = 0; c < 16; c++) s.col_map[c] = static_cast<uint8_t>(c ^ (c >> 1));
@@ -196,18 +156,12 @@ RepairWord RepairWord::from_packed(const Bits& packed) {
   RepairWord r;
   for (int k = 0; k < 4; k++) {
     int base = k * kRowEntryW;
-    uint32_t addr = 0;
-    for (int b = 0; b < kRowAddrW; b++)
-      if (packed.get(base + b)) addr |= uint32_t(1) << b;
-    r.rows[k].addr = addr;
+    r.rows[k].addr = static_cast<uint32_t>(packed.field(base, kRowAddrW));
     r.rows[k].en = packed.get(base + kRowAddrW);
   }
   for (int k = 0; k < 2; k++) {
     int base = kColBase + k * kColEntryW;
-    uint32_t bit = 0;
-    for (int b = 0; b < 8; b++)
-      if (packed.get(base + b)) bit |= uint32_t(1) << b;
-    r.cols[k].bit = bit;
+    r.cols[k].bit = static_cast<uint32_t>(packed.field(base, 8));
     r.cols[k].en = packed.get(base + 8);
   }
   return r;
@@ -217,18 +171,28 @@ Bits RepairWord::packed() const {
   Bits p;
   for (int k = 0; k < 4; k++) {
     int base = k * kRowEntryW;
-    for (int b = 0; b < kRowAddrW; b++) p.set(base + b, (rows[k].addr >> b) & 1);
+    p.set_field(base, kRowAddrW, rows[k].addr);
     p.set(base + kRowAddrW, rows[k].en);
   }
   for (int k = 0; k < 2; k++) {
     int base = kColBase + k * kColEntryW;
-    for (int b = 0; b < 8; b++) p.set(base + b, (cols[k].bit >> b) & 1);
+    p.set_field(base, 8, cols[k].bit);
     p.set(base + 8, cols[k].en);
   }
   return p;
 }
 
-bool RepairWord::operator==(const RepairWord& o) const { return packed() == o.packed(); }
+// Equal when the packed words are, so address bits above the field do not count
+bool RepairWord::operator==(const RepairWord& o) const {
+  constexpr uint32_t kRowAddrMask = (uint32_t(1) << kRowAddrW) - 1;
+  for (int k = 0; k < 4; k++) {
+    if (rows[k].en != o.rows[k].en || ((rows[k].addr ^ o.rows[k].addr) & kRowAddrMask) != 0) return false;
+  }
+  for (int k = 0; k < 2; k++) {
+    if (cols[k].en != o.cols[k].en || ((cols[k].bit ^ o.cols[k].bit) & 0xFFu) != 0) return false;
+  }
+  return true;
+}
 
 // FAULTS
 
@@ -469,6 +433,17 @@ struct MemModel::Impl {
     return shape.in_range(addr);
   }
 
+  // No fault acts on any cell that a repaired access reaches, so whole words can move
+  bool clean(uint32_t addr, const Route& r, int targets) const {
+    if (garbage || !addr_faults.empty() || !adof.empty() || targets != 1 || addr >= words) return false;
+    if (r.spare_row < 0 && word_faulty[addr]) return false;
+    return !spare_faulty || (r.spare_row < 0 && r.col_of_bit[0] < 0 && r.col_of_bit[1] < 0);
+  }
+
+  Bits& row_word(const Route& r, uint32_t addr) {
+    return r.spare_row >= 0 ? spare_row[static_cast<uint32_t>(r.spare_row) * shape.colmux + r.col] : main[addr];
+  }
+
   void write(uint32_t addr, const Bits& data, const Bits& mask, const RepairWord& rep, uint64_t now) {
     if (plain(addr, rep)) {
       main[addr] = (main[addr] & ~mask) | (data & mask);
@@ -480,6 +455,20 @@ struct MemModel::Impl {
     uint32_t targets[2];
     int n = decode(addr, targets);
     bool port_ok = addr < words;
+    if (clean(addr, r, n)) {
+      Bits columns;
+      for (int k = 0; k < 2; k++) {
+        if (r.col_of_bit[k] < 0) continue;
+        columns.set(r.col_of_bit[k], true);
+        if (mask.get(r.col_of_bit[k])) spare_col[addr].set(k, data.get(r.col_of_bit[k]));
+      }
+      const Bits rest = mask & ~columns;
+      Bits& word = row_word(r, addr);
+      word = (word & ~rest) | (data & rest);
+      shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
+      apply_forcing();
+      return;
+    }
     for (uint32_t b = 0; b < width; b++) {
       if (!mask.get(static_cast<int>(b))) continue;
       bool v = data.get(static_cast<int>(b));
@@ -506,6 +495,13 @@ struct MemModel::Impl {
     uint32_t targets[2];
     int n = decode(addr, targets);
     bool port_ok = addr < words;
+    if (clean(addr, r, n)) {
+      sense = row_word(r, addr) & Bits::ones(static_cast<int>(width));
+      for (int k = 0; k < 2; k++)
+        if (r.col_of_bit[k] >= 0) sense.set(r.col_of_bit[k], spare_col[addr].get(k));
+      apply_forcing();
+      return sense;
+    }
     Bits value;
     for (uint32_t b = 0; b < width; b++) {
       bool v = false;
@@ -563,7 +559,7 @@ MemModel::MemModel(const InstShape& shape) : impl_(new Impl), shape_(shape) {
   m.spare_row.assign(std::max<uint32_t>(shape.spare_rows, 1) * shape.colmux, Bits());
   m.spare_col.assign(m.words, Bits());
   m.word_faulty.assign(m.words, 0);
-  for (uint32_t i = 0; i + 1 < shape.read_lat; i++) pipe_.push_back({false, Bits()});
+  pipe_.assign(std::max<uint32_t>(shape.read_lat, 1), {false, Bits()});
 }
 
 MemModel::~MemModel() { delete impl_; }
@@ -574,6 +570,7 @@ MemModel::MemModel(const MemModel& o)
       repair_(o.repair_),
       idle_rdata_(o.idle_rdata_),
       pipe_(o.pipe_),
+      pipe_at_(o.pipe_at_),
       rdata_(o.rdata_),
       rdata_valid_(o.rdata_valid_),
       now_(o.now_),
@@ -589,6 +586,7 @@ MemModel& MemModel::operator=(const MemModel& o) {
     repair_ = o.repair_;
     idle_rdata_ = o.idle_rdata_;
     pipe_ = o.pipe_;
+    pipe_at_ = o.pipe_at_;
     rdata_ = o.rdata_;
     rdata_valid_ = o.rdata_valid_;
     now_ = o.now_;
@@ -841,9 +839,10 @@ void MemModel::edge(bool ce, bool we, uint32_t addr, const Bits& wdata, const Bi
     idle(1);
   }
 
-  pipe_.push_back({valid, data});
-  auto out = pipe_.front();
-  pipe_.pop_front();
+  // Ring of read_lat slots, the slot read here was written read_lat - 1 edges ago
+  pipe_[pipe_at_] = {valid, data};
+  pipe_at_ = (pipe_at_ + 1) % pipe_.size();
+  const auto& out = pipe_[pipe_at_];
   rdata_valid_ = out.first;
   if (out.first) {
     rdata_ = out.second;

@@ -1,8 +1,8 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
-#include <deque>
 #include <string>
 #include <vector>
 
@@ -21,15 +21,41 @@ struct Bits {
   }
   void flip(int b) { w[b >> 6] ^= uint64_t(1) << (b & 63); }
   bool any() const { return (w[0] | w[1] | w[2]) != 0; }
+  uint64_t field(int lsb, int width) const {  // width 1 to 64
+    const int word = lsb >> 6;
+    const int shift = lsb & 63;
+    uint64_t value = w[word] >> shift;
+    if (shift != 0 && shift + width > 64 && word < 2) value |= w[word + 1] << (64 - shift);
+    return width >= 64 ? value : value & ((uint64_t(1) << width) - 1);
+  }
+  void set_field(int lsb, int width, uint64_t value) {  // width 1 to 64
+    for (int done = 0; done < width;) {
+      const int position = lsb + done;
+      const int shift = position & 63;
+      const int chunk = std::min(64 - shift, width - done);
+      const uint64_t mask = chunk >= 64 ? ~uint64_t(0) : ((uint64_t(1) << chunk) - 1);
+      const uint64_t bits = (value >> done) & mask;
+      w[position >> 6] = (w[position >> 6] & ~(mask << shift)) | (bits << shift);
+      done += chunk;
+    }
+  }
   int popcount() const;
-  Bits operator^(const Bits& o) const;
-  Bits operator&(const Bits& o) const;
-  Bits operator|(const Bits& o) const;
-  Bits operator~() const;
+  Bits operator^(const Bits& o) const { return {{w[0] ^ o.w[0], w[1] ^ o.w[1], w[2] ^ o.w[2]}}; }
+  Bits operator&(const Bits& o) const { return {{w[0] & o.w[0], w[1] & o.w[1], w[2] & o.w[2]}}; }
+  Bits operator|(const Bits& o) const { return {{w[0] | o.w[0], w[1] | o.w[1], w[2] | o.w[2]}}; }
+  Bits operator~() const { return {{~w[0], ~w[1], ~w[2]}}; }
   bool operator==(const Bits& o) const { return w == o.w; }
   bool operator!=(const Bits& o) const { return w != o.w; }
 
-  static Bits ones(int width);                  // bits 0..width-1 set
+  static Bits ones(int width) {  // bits 0..width-1 set
+    Bits r;
+    for (int i = 0; i < 3; i++) {
+      const int low = i * 64;
+      if (width >= low + 64) r.w[i] = ~uint64_t(0);
+      else if (width > low) r.w[i] = (uint64_t(1) << (width - low)) - 1;
+    }
+    return r;
+  }
   static Bits from_hex(const std::string& hex);  // most significant digit first
   std::string hex(int width) const;
 };
@@ -52,13 +78,27 @@ struct InstShape {
   std::array<uint8_t, 144> bit_map{};  // logical bit to physical bit
 
   // Field widths of the packed memory address {bank, row, col}
-  uint32_t bank_w() const;
-  uint32_t row_w() const;
-  uint32_t col_w() const;
+  static uint32_t clog2(uint32_t value) { return value <= 1 ? 0 : 32 - __builtin_clz(value - 1); }
+  uint32_t bank_w() const { return clog2(banks); }
+  uint32_t row_w() const { return clog2(rows); }
+  uint32_t col_w() const { return clog2(colmux); }
   uint32_t aw() const { return bank_w() + row_w() + col_w(); }
-  uint32_t pack(uint32_t bank, uint32_t row, uint32_t col) const;
-  void unpack(uint32_t addr, uint32_t& bank, uint32_t& row, uint32_t& col) const;
-  bool in_range(uint32_t addr) const;  // row field below rows
+  uint32_t pack(uint32_t bank, uint32_t row, uint32_t col) const {
+    return (bank << (row_w() + col_w())) | (row << col_w()) | col;
+  }
+  void unpack(uint32_t addr, uint32_t& bank, uint32_t& row, uint32_t& col) const {
+    const uint32_t cw = col_w();
+    const uint32_t rw = row_w();
+    col = addr & ((uint32_t(1) << cw) - 1);
+    row = (addr >> cw) & ((uint32_t(1) << rw) - 1);
+    bank = (addr >> (rw + cw)) & ((uint32_t(1) << bank_w()) - 1);
+  }
+  bool in_range(uint32_t addr) const {  // row field below rows
+    if (addr >= (uint32_t(1) << aw())) return false;
+    uint32_t bank, row, col;
+    unpack(addr, bank, row, col);
+    return bank < banks && row < rows && col < colmux;
+  }
 };
 
 // Instance tables of a build, read from a cmb_cfg_pkg.sv file
@@ -174,7 +214,8 @@ class MemModel {
   InstShape shape_;
   RepairWord repair_;
   IdleRdata idle_rdata_ = IdleRdata::kGarbage;
-  std::deque<std::pair<bool, Bits>> pipe_;  // read results in flight
+  std::vector<std::pair<bool, Bits>> pipe_;  // read results in flight, one slot per cycle of latency
+  size_t pipe_at_ = 0;
   Bits rdata_;
   bool rdata_valid_ = false;
   uint64_t now_ = 0;

@@ -23,6 +23,8 @@ namespace cmb {
 
 namespace {
 
+constexpr uint64_t kAssertionLimit = 1000;  // per harness, then the case ends
+
 // REGISTER ADDRESSES
 constexpr uint32_t kRegCtrl = 0x002;
 constexpr uint32_t kRegMode = 0x003;
@@ -106,6 +108,37 @@ void set_bits(T& signal, int lsb, int width, const Bits& bits) {
   for (int b = 0; b < width; b += 64) {
     const int chunk = std::min(64, width - b);
     set_field(signal, lsb + b, chunk, bits.w[b / 64]);
+  }
+}
+
+// Wide ports move 32-bit words at a time, because these run for every
+// instance in every cycle
+template <std::size_t W>
+Bits get_bits(const VlWide<W>& signal, int lsb, int width) {
+  Bits bits;
+  const int first = lsb / 32;
+  const int shift = lsb % 32;
+  for (int k = 0; 32 * k < width; ++k) {
+    const int at = first + k;
+    uint64_t word = static_cast<uint64_t>(signal[at]) >> shift;
+    if (shift != 0 && at + 1 < static_cast<int>(W)) {
+      word |= static_cast<uint64_t>(signal[at + 1]) << (32 - shift);
+    }
+    bits.w[k / 2] |= (word & 0xFFFFFFFFull) << (32 * (k % 2));
+  }
+  return bits & Bits::ones(width);
+}
+
+template <std::size_t W>
+void set_bits(VlWide<W>& signal, int lsb, int width, const Bits& bits) {
+  const int end = lsb + width;
+  for (int at = lsb / 32; 32 * at < end; ++at) {
+    const int low = std::max(32 * at, lsb);
+    const int high = std::min(32 * at + 32, end);
+    const int shift = low - 32 * at;
+    const uint32_t mask = static_cast<uint32_t>(mask_of(high - low) << shift);
+    const uint32_t value = static_cast<uint32_t>(bits.field(low - lsb, high - low) << shift);
+    signal[at] = (signal[at] & ~mask) | value;
   }
 }
 
@@ -502,6 +535,7 @@ Harness::Harness(uint64_t seed, int argc, char** argv) : seed_(seed), rng_(seed)
   ports_.resize(num_inst());
   fn_.resize(num_inst());
   rom_pipes_.resize(num_rom());
+  rom_reads_.resize(num_rom());
   rom_faults.resize(num_rom());
   master = has_apb() ? Master::kApb : Master::kTap;
 
@@ -702,9 +736,8 @@ void Harness::clk_rise() {
   const bool fuse_sense = dut_->o_fuse_sense;
   const bool fuse_pgm = dut_->o_fuse_pgm;
   const uint32_t fuse_bit = dut_->o_fuse_bit;
-  std::vector<std::pair<bool, uint32_t>> rom_reads(num_rom());
   for (int r = 0; r < num_rom(); ++r) {
-    rom_reads[r] = {get_field(dut_->o_rom_ce, r, 1) != 0,
+    rom_reads_[r] = {get_field(dut_->o_rom_ce, r, 1) != 0,
                     static_cast<uint32_t>(get_field(dut_->o_rom_addr, r * kAddrW, kAddrW))};
   }
 
@@ -721,12 +754,17 @@ void Harness::clk_rise() {
   }
   for (int r = 0; r < num_rom(); ++r) {
     std::deque<std::pair<bool, uint32_t>>& pipe = rom_pipes_[r];
-    pipe.push_back(rom_reads[r]);
+    pipe.push_back(rom_reads_[r]);
     while (pipe.size() > roms_[r].read_lat) pipe.pop_front();
   }
   fuse_.on_edge(fuse_addr, fuse_sense, fuse_pgm, fuse_bit, !dut_->i_rst_n || !dut_->i_por_n,
                 random64(), cycle_);
   apb_.on_edge(pready, prdata, pslverr, cycle_);
+  // A design that fails assertions on every edge ends the case here, so the
+  // suite output stays readable and the run does not go on for hours
+  if (context_->errorCount() > kAssertionLimit) {
+    throw std::runtime_error("more than " + std::to_string(kAssertionLimit) + " assertion errors");
+  }
   for (auto& monitor : monitors_) monitor(*this);
 
   drive_inputs();

@@ -383,6 +383,7 @@ class Harness {
   std::vector<InstShape> shapes_;
   std::vector<RomShape> roms_;
   std::vector<std::deque<std::pair<bool, uint32_t>>> rom_pipes_;
+  std::vector<std::pair<bool, uint32_t>> rom_reads_;  // ROM ports seen at the last edge
   std::vector<MemPort> ports_;
   std::vector<FnDrive> fn_;
   std::vector<std::function<void(Harness&)>> monitors_;

@@ -2,10 +2,14 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/ctrl
 VERILATOR ?= verilator
+JOBS      ?= 1
 # Testbench style (initialized variables, blocking counters, unused monitor
 # outputs) is waived here; the RTL is linted on its own with full -Wall.
+# Verilator's C++ is compiled at -Og, which halves the build against the
+# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
 VFLAGS    := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT \
-             -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL -j 4
+             -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL \
+             -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 PRIM      := $(wildcard $(ROOT)/rtl/prim/*.sv)
 CORE      := $(ROOT)/rtl/core
 

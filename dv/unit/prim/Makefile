@@ -3,10 +3,13 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/prim
 VERILATOR ?= verilator
+JOBS      ?= 1
 
 # The procedural bench uses blocking assignments and initialized variables.
+# Verilator's C++ is compiled at -Og, which halves the build against the
+# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT \
-         --top-module tb_prim -O2
+         --top-module tb_prim -O2 -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
 .PHONY: test
 

@@ -2,7 +2,7 @@ ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/dv-ra
 VERILATOR ?= verilator
 CXX       ?= g++
-JOBS      ?= 2
+JOBS      ?= 1
 MAPS      ?= 2000
 SEED      ?= 1
 
@@ -15,10 +15,11 @@ TB_DIR    := $(abspath .)
 
 # Warnings do not stop the build, because the lanes cover spare configurations
 # that no shipped build has. They are counted as one failing case instead.
-# The model is compiled at -O1, which halves the build and costs little run time.
+# The model is compiled at -Og, which builds in two thirds of the -O1 time and
+# runs about a tenth slower.
 VFLAGS = --cc --exe --build -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
          -j $(JOBS) --top-module cmb_ra_tb --prefix Vcmb_ra_tb \
-         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+         -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 CFLAGS = -std=c++17 -I$(ROOT)/dv/model
 
 .PHONY: test build clean

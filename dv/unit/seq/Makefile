@@ -3,13 +3,17 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/seq
 VERILATOR ?= verilator
+JOBS      ?= 1
 BUILDS    ?= default max
 
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl/prim/cmb_ram_sp.sv \
       $(addprefix $(ROOT)/rtl/core/,cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv \
         cmb_sequencer.sv)
 
-VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2
+# Verilator's C++ is compiled at -Og, which halves the build against the
+# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2 \
+         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
 .PHONY: test build clean
 .SECONDARY:

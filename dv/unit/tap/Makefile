@@ -3,6 +3,7 @@
 ROOT      ?= $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/tap
 VERILATOR ?= verilator
+JOBS      ?= 1
 SEED      ?= 1
 PHASE_SEED ?= 7
 
@@ -13,8 +14,11 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
 
 # The procedural bench needs blocking assignments in clocked blocks, and its
 # scan tasks return whole registers of which a test reads only some bits.
+# Verilator's C++ is compiled at -Og, which halves the build against the
+# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
-         --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique
+         --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
+         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
 .PHONY: test build clean
 

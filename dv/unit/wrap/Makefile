@@ -3,6 +3,7 @@
 ROOT        ?= $(abspath ../../..)
 BUILD_DIR   ?= $(ROOT)/build/wrap
 VERILATOR   ?= verilator
+JOBS        ?= 1
 SEED        ?= 1
 
 DEFAULT_IDX ?= 0 1 2 3 4 5 6 7
@@ -15,8 +16,11 @@ TB  = cmb_wrap_tb_mem.sv cmb_wrap_tb.sv
 # The bench assigns with blocking statements in its clocked checker and slices
 # wider random words (BLKSEQ, UNUSEDSIGNAL), and one wrapper leaves most package
 # constants unused (UNUSEDPARAM). The RTL itself is linted without these waivers.
+# Verilator's C++ is compiled at -Og, which halves the build against the
+# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-         --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique
+         --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique \
+         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
 RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i))
 
