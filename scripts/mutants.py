@@ -28,6 +28,10 @@ PROOF_DIR = "dv/mutants/equivalence"
 WAIVERS = "dv/mutants/waivers.txt"
 HEADER = ["id", "file", "line", "class", "old", "new", "test", "active"]
 
+# Each mutant builds and runs with two jobs, and the pool runs half as many
+# mutants as there are cores.
+JOBS_PER_RUN = 2
+
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
     (r"==", "!="),
@@ -231,7 +235,7 @@ def run_proofs(row, timeout):
         stem = os.path.splitext(os.path.basename(proof))[0]
         try:
             result = subprocess.run(
-                ["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d", f"build/eqy/{stem}", proof],
+                ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", f"build/eqy/{stem}", proof],
                 capture_output=True, text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
             return False
@@ -258,10 +262,14 @@ def run_one(row, timeout):
     shutil.copy("Makefile", work)
     if not apply_row(row, work):
         return "missing", f"FAIL mutant_{row['id']} not applied, {row['file']}:{row['line']} changed"
+    # The copy compiles through the main tree's compiler cache,
+    # and the top-level test programs stop at their first failing case.
+    env = dict(os.environ, CCACHE_DIR=os.path.abspath("build/ccache"), CCACHE_BASEDIR=os.getcwd(),
+               CMB_FIRST_FAIL="1")
     try:
         result = subprocess.run(
-            ["make", "--no-print-directory", "-C", work, row["test"]],
-            capture_output=True, text=True, timeout=timeout)
+            ["make", "--no-print-directory", "-j", str(JOBS_PER_RUN), "-C", work, f"JOBS={JOBS_PER_RUN}", row["test"]],
+            capture_output=True, text=True, timeout=timeout, env=env)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return "broken", f"FAIL mutant_{row['id']} wall-clock time-out, not a kill"
@@ -309,7 +317,7 @@ def main():
     run = sub.add_parser("run")
     run.add_argument("--only", nargs="*")
     run.add_argument("--timeout", type=int, default=1800)
-    run.add_argument("--jobs", type=int, default=4)
+    run.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // JOBS_PER_RUN))
     args = parser.parse_args()
     if args.command == "draw":
         command_draw(args)

@@ -10,6 +10,7 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <functional>
 #include <memory>
@@ -321,8 +322,15 @@ inline std::vector<Case> cases_of(const std::vector<CaseGroup>& groups) {
 // Runs the cases in order, one PASS or FAIL line each, then the count line.
 // Returns the exit status.
 inline int run_cases(const std::vector<Case>& tests, int failed = 0, const CaseHooks& hooks = {}) {
+  // Mutant runs set CMB_FIRST_FAIL and stop at the first failing case, since one
+  // failure kills the mutant
+  const bool first_fail = std::getenv("CMB_FIRST_FAIL") != nullptr;
   int passed = 0;
   for (const Case& test : tests) {
+    if (first_fail && failed != 0) {
+      std::printf("SKIP %s (CMB_FIRST_FAIL set)\n", test.first.c_str());
+      continue;
+    }
     Context context;
     context.name = test.first;
     current = &context;
