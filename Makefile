@@ -9,6 +9,16 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 export TMPDIR := /tmp
 
+# Compiler cache for the C++ of the models and harnesses, where ccache is
+# installed. The mutant copies pass the main tree's cache and base folder, so a
+# copy recompiles only the files that its one changed line reaches.
+OBJCACHE             ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
+export CCACHE_DIR     ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+
 VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 
 # The default build with one option left out, by parameter override of the
@@ -16,10 +26,10 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra test-model test-top test-top-model test-lean \
-	test-max test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
+	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
-	test-repair-reset test-rom test-rom-max \
+	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair \
 	$(addprefix test-option-,$(VARIANTS))
 
 .PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
@@ -96,8 +106,11 @@ unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra: unit-%:
 # the memory models and the reference model.
 VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
+TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign/*.h)
+# The model's make joins the caller's job pool (no -j of its own), and smaller
+# output files compile in parallel and keep a mutant's recompile small.
 TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
-	--no-timing -j $(JOBS) --top-module cmb_tb_top --prefix Vcmb_tb_top
+	--no-timing --output-split 4000 --top-module cmb_tb_top --prefix Vcmb_tb_top
 TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
 	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
 TB_LINK  := -pthread -latomic
@@ -107,19 +120,27 @@ TB_FLAGS += $(COVERAGE_FLAGS)
 TB_CPP   += $(COVERAGE_CPP)
 
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
-TB_SRC   := $(wildcard dv/tb/* dv/model/*)
 
 # Model library name of a file list and its Verilator options
 tb_model_name = $(shell echo "$(basename $(notdir $(1)))$(2)" | tr -c 'A-Za-z0-9\n' '_')
 
-# tb_model(name, file list, Verilator options), defined once per name
+# tb_model(name, file list, Verilator options), defined once per name, with the
+# objects of the harness and test sources compiled against that model's headers
 define tb_model
 $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) dv/tb/cmb_tb_top.sv $(filter $(BUILD_DIR)/%,$(2))
 	@mkdir -p $(BUILD_DIR)/tb/model_$(1)
-	$(VERILATOR) $(TB_FLAGS) $(3) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) dv/tb/cmb_tb_top.sv \
+	+$(VERILATOR) $(TB_FLAGS) $(3) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) dv/tb/cmb_tb_top.sv \
 	  -CFLAGS "-O2" > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/tb/model_$(1).build.log; echo "BUILD FAILED model_$(1)"; exit 1; }
+
+$(BUILD_DIR)/tb/model_$(1)/obj/%.o: %.cpp $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a $(TB_HDR)
+	@mkdir -p $$(@D)
+	$(OBJCACHE) $(CXX) $(TB_CFLAGS) -I$(BUILD_DIR)/tb/model_$(1) -I$(VERILATOR_ROOT)/include \
+	  -I$(VERILATOR_ROOT)/include/vltstd -c $$< -o $$@ > $$@.log 2>&1 \
+	  || { tail -n 30 $$@.log; echo "BUILD FAILED $$@"; exit 1; }
 endef
+
+tb_objects = $(patsubst %.cpp,$(BUILD_DIR)/tb/model_$(1)/obj/%.o,$(TB_CPP) $(2))
 
 # tb_rule(binary, file list, test sources[, Verilator options])
 TB_BINARIES :=
@@ -128,12 +149,9 @@ TB_BINARIES += $(BUILD_DIR)/tb/$(1)/$(1)
 $(if $(TB_MODEL_$(call tb_model_name,$(2),$(4))),,\
   $(eval TB_MODEL_$(call tb_model_name,$(2),$(4)) := 1)\
   $(eval $(call tb_model,$(call tb_model_name,$(2),$(4)),$(2),$(4))))
-$(BUILD_DIR)/tb/$(1)/$(1): $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/Vcmb_tb_top__ALL.a \
-  $(TB_SRC) $(3)
+$(BUILD_DIR)/tb/$(1)/$(1): $(call tb_objects,$(call tb_model_name,$(2),$(4)),$(3))
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
-	$(CXX) $(TB_CFLAGS) -I$(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4)) \
-	  -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd \
-	  $(TB_CPP) $(3) $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/Vcmb_tb_top__ALL.a \
+	$(CXX) $$(filter %.o,$$^) $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/Vcmb_tb_top__ALL.a \
 	  $(BUILD_DIR)/tb/model_$(call tb_model_name,$(2),$(4))/libverilated.a $(TB_LINK) -o $$@ \
 	  > $(BUILD_DIR)/tb/$(1).build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/tb/$(1).build.log; echo "BUILD FAILED $(1)"; exit 1; }
 endef
@@ -144,9 +162,10 @@ $(eval $(call tb_rule,top_default,rtl/cmb_default.f,dv/tests/top/cmb_top_test.cp
 define run_suite
 	@mkdir -p $(TEST_DIR)
 	@$(MAKE) --no-print-directory $(BUILD_DIR)/tb/$(2)/$(2) > $(TEST_DIR)/$(1).out 2>&1 && \
-	  (cd $(BUILD_DIR)/tb && ./$(2)/$(2) $(3) >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
+	  start=$$(date +%s) && (cd $(BUILD_DIR)/tb && ./$(2)/$(2) $(3) >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$(1).out; \
-	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out | tail -n 1)"; exit $$status
+	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out | tail -n 1)" \
+	    "($$(( $$(date +%s) - $${start:-$$(date +%s)} )) s run)"; exit $$status
 endef
 
 test-top:
@@ -163,8 +182,18 @@ $(eval $(call tb_rule,build_max,rtl/cmb_max.f,dv/tests/top/cmb_build_test.cpp))
 test-lean:
 	$(call run_suite,test-lean,build_lean,lean)
 
+# The two long March runs of the max build are suites of their own, so they run
+# beside the rest
+test-max test-max-big test-max-all: $(BUILD_DIR)/tb/build_max/build_max
+
 test-max:
-	$(call run_suite,test-max,build_max,max)
+	$(call run_suite,test-max,build_max,max build_register unbuilt_registers tap_and_reset)
+
+test-max-big:
+	$(call run_suite,test-max-big,build_max,max max_big_instance)
+
+test-max-all:
+	$(call run_suite,test-max-all,build_max,max max_all_march)
 
 # Fault campaign: the test configuration swaps the build's instance table for
 # 32 small instances, so one run carries one fault in each of them.
@@ -294,6 +323,16 @@ test-rom:
 test-rom-max:
 	$(call run_suite,test-rom-max,rom_max,)
 
+# Audit probes of the specification at the top of the default build
+$(eval $(call tb_rule,audit_capture,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_audit_capture_test.cpp))
+$(eval $(call tb_rule,audit_repair,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_audit_repair_test.cpp))
+
+test-audit-capture:
+	$(call run_suite,test-audit-capture,audit_capture,)
+
+test-audit-repair:
+	$(call run_suite,test-audit-repair,audit_repair,)
+
 # Default build with one option left out, one binary per variant with the
 # option's parameter overridden at the testbench top
 $(foreach variant,$(VARIANTS),$(eval $(call tb_rule,option_$(variant),rtl/cmb_default.f,\
@@ -306,7 +345,7 @@ $(addprefix test-option-,$(VARIANTS)): test-option-%:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the
 # tree by scripts/mutants.py and run against the smallest suite that covers its
 # unit. The table is written by `scripts/mutants.py draw` before any run.
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
 mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 

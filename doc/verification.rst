@@ -137,12 +137,13 @@ Suites
        FAIL_COUNT, INST_FAIL, STATUS and STEPS compared with the reference
        model
      - default
-   * - test-lean, test-max
+   * - test-lean, test-max, test-max-big, test-max-all
      - BUILD and reset values, registers of options left out, the APB tied
        off in lean, the built-in set on every lean instance, March C- on the
-       64K x 144 instance of max with its cycle count, March C- on the other
-       31 max instances with groups formed by the budget, a core reset in
-       mid-run followed by a clean run; results compared with the model
+       64K x 144 instance of max with its cycle count (test-max-big), March
+       C- on the other 31 max instances with groups formed by the budget
+       (test-max-all), a core reset in mid-run followed by a clean run;
+       results compared with the model
      - lean, max
    * - test-campaign-model
      - 5,000 single- and two-cell static faults on fixed seeds against the

@@ -33,7 +33,7 @@ export CMB_COVERAGE_DIR="$out/dat"
 cov_make=(make --no-print-directory BUILD_DIR="$out"
   COVERAGE_FLAGS="--coverage-line --coverage-user $PWD/dv/coverage/cmb_cov_dump.sv $PWD/dv/coverage/cmb_cover.sv"
   COVERAGE_CPP=dv/coverage/cmb_cov_dump.cpp)
-"${cov_make[@]}" JOBS=2 "$library" > "$out/build.log" 2>&1 \
+"${cov_make[@]}" -j 2 JOBS=2 "$library" > "$out/build.log" 2>&1 \
   || { tail -n 20 "$out/build.log"; echo "FAIL coverage build"; echo "0 passed, 3 failed"; exit 1; }
 # shellcheck disable=SC2086
 "${cov_make[@]}" -k -j 2 JOBS=1 $suites 2>&1 | grep -E '^test-' | sed 's/^/suite /'

@@ -109,8 +109,8 @@ needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
 | March C-, instances 0 to 3 in one group | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
 | March C- with fails logged, alone and in the group | 41,024 and 41,044 | 40,980 and 40,979 | `make test` (test-diag) |
 | March C- on 4096 words, sequencer alone | at most 41,024 | 40,977 | `make test` (unit-seq) |
-| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max) |
-| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max) |
+| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max-big) |
+| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max-all) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (8 misses, printed) | `make test` (test-campaign-model) |
 | RTL against the reference model, same 5,000 faults in 157 runs plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
 | replay equivalence: stop-and-resume records against the model's fail list, straight run logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, -b, test-diag-max) |
