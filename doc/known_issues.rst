@@ -28,6 +28,13 @@ Test results
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
 
+Mutants
+=======
+
+* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2 and 6
+  of the default build, one per read latency. The other instances differ in
+  data-path parameters only and are not proved.
+
 Limits of the specification
 ===========================
 
@@ -42,3 +49,7 @@ Limits of the specification
 * Assertions can fire in the first two cycles from random initial state,
   before the reset synchronizer output is known. The suites that check
   assertions count them from the end of the first reset.
+* An ABORT accepted in the few drain cycles of a run with ``INST_SEL`` = 0
+  ends it with both ``aborted`` and error 6. ``RA_STATUS.valid`` then rises
+  for one cycle and falls again, because the aborted rule wins. No test
+  covers this case.

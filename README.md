@@ -86,7 +86,9 @@ The default build is also linted, elaborated and tested with each of `HAS_REPAIR
 ## Build and test
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, g++, Python 3 and OpenOCD are
-needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
+needed, and ccache is used where it is installed. `.ci/run` installs OpenOCD and ccache from the
+Debian packages when they are missing. The test models and harness objects compile through
+ccache in `build/ccache`, so a mutant copy recompiles only what its changed line reaches.
 
 | command | what it does |
 |---|---|
@@ -99,7 +101,10 @@ needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
 | `make model` | the Murphi model of the hold protocol (Debian package rumur), outside CI |
 | `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds, outside CI |
 
-`.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`.
+`.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
+formal and coverage beside the tests. On an 8-core machine of this workplace, with other builds
+running, the whole run took 27 minutes from an empty build folder: 15 for lint, elab and
+`make test`, then 12 for the mutants (`.ci/run`, which prints the time of each stage).
 
 ## Measured results
 
@@ -120,7 +125,7 @@ needed. `.ci/run` installs OpenOCD from the Debian packages when it is missing.
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 of 1,848 flagged, none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
 | SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector), each property also run as SVA in a Verilator bench | every proof passes | 5 of 5 proved, 5 of 5 benches pass | `make formal` |
-| mutants added for the option units (M31 to M46, deliberate test bugs) | every one killed or proved equivalent, at most two waived | 14 killed, 1 waived (M33), 1 surviving equivalent mutant listed (M39) | `make mutants` |
+| mutant table, 45 active rows (deliberate test bugs) | every one killed or proved equivalent, at most two waived | 40 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 98.1 % of line points, 96.9 % of branch points, 13 of 13 cover points hit | `make coverage` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, default build (163,057 cells) | 0 or more | +533 ps (i_clk), +3,895 ps (TCK) | `make synth-default` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, max build (498,606 cells) | 0 or more | +547 ps (i_clk), +3,895 ps (TCK) | `make synth-max` |
