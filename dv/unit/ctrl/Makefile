@@ -5,8 +5,9 @@ VERILATOR ?= verilator
 JOBS      ?= 1
 # Testbench style (initialized variables, blocking counters, unused monitor
 # outputs) is waived here; the RTL is linted on its own with full -Wall.
-# Verilator's C++ is compiled at -Og, which halves the build against the
-# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
+# against the default -Os at the same run time. JOBS sets the C++ jobs when no
+# parent make shares its jobserver.
 VFLAGS    := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT \
              -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL \
              -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"

@@ -6,8 +6,9 @@ VERILATOR ?= verilator
 JOBS      ?= 1
 
 # The procedural bench uses blocking assignments and initialized variables.
-# Verilator's C++ is compiled at -Og, which halves the build against the
-# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
+# against the default -Os at the same run time. JOBS sets the C++ jobs when no
+# parent make shares its jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT \
          --top-module tb_prim -O2 -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 

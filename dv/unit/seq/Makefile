@@ -10,8 +10,9 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl
       $(addprefix $(ROOT)/rtl/core/,cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv \
         cmb_sequencer.sv)
 
-# Verilator's C++ is compiled at -Og, which halves the build against the
-# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
+# against the default -Os at the same run time. JOBS sets the C++ jobs when no
+# parent make shares its jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2 \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 

@@ -14,8 +14,9 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
 
 # The procedural bench needs blocking assignments in clocked blocks, and its
 # scan tasks return whole registers of which a test reads only some bits.
-# Verilator's C++ is compiled at -Og, which halves the build against the
-# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
+# against the default -Os at the same run time. JOBS sets the C++ jobs when no
+# parent make shares its jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
          --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"

@@ -16,8 +16,9 @@ TB  = cmb_wrap_tb_mem.sv cmb_wrap_tb.sv
 # The bench assigns with blocking statements in its clocked checker and slices
 # wider random words (BLKSEQ, UNUSEDSIGNAL), and one wrapper leaves most package
 # constants unused (UNUSEDPARAM). The RTL itself is linted without these waivers.
-# Verilator's C++ is compiled at -Og, which halves the build against the
-# default -Os and runs as fast. JOBS is for a call without a parent jobserver.
+# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
+# against the default -Os at the same run time. JOBS sets the C++ jobs when no
+# parent make shares its jobserver.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
          --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
