@@ -84,12 +84,12 @@ $(addprefix elab-default-,$(VARIANTS)): elab-default-%:
 # are not in dv/known_failures.txt.
 TEST_DIR := $(abspath $(BUILD_DIR))/test
 
-# Every harness binary is built first by this one make, so suites that share a
-# model library never build it twice at the same time.
+# One make builds every harness binary once, as a prerequisite of its suites, and
+# starts each suite as soon as its binary is ready. A suite whose binary fails
+# to build leaves no output, which the summary counts as a failure.
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/*.out
-	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) tb-binaries > $(BUILD_DIR)/tb-binaries.log 2>&1
 	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(SUITES)
 	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
@@ -124,13 +124,20 @@ RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 # Model library name of a file list and its Verilator options
 tb_model_name = $(shell echo "$(basename $(notdir $(1)))$(2)" | tr -c 'A-Za-z0-9\n' '_')
 
+# The default and campaign models carry the long runs and compile at -O2. The
+# others compile at -Og, which builds the max model in a seventh of the time for
+# a fifth more run time.
+O2_MODELS := cmb_default cmb_campaign
+model_cflags = $(if $(filter $(1),$(O2_MODELS)),-CFLAGS "-O2",\
+  -CFLAGS "-Og" -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
+
 # tb_model(name, file list, Verilator options), defined once per name, with the
 # objects of the harness and test sources compiled against that model's headers
 define tb_model
 $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) dv/tb/cmb_tb_top.sv $(filter $(BUILD_DIR)/%,$(2))
 	@mkdir -p $(BUILD_DIR)/tb/model_$(1)
 	+$(VERILATOR) $(TB_FLAGS) $(3) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) dv/tb/cmb_tb_top.sv \
-	  -CFLAGS "-O2" > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
+	  $(call model_cflags,$(1)) > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/tb/model_$(1).build.log; echo "BUILD FAILED model_$(1)"; exit 1; }
 
 $(BUILD_DIR)/tb/model_$(1)/obj/%.o: %.cpp $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a $(TB_HDR)
@@ -184,7 +191,6 @@ test-lean:
 
 # The two long March runs of the max build are suites of their own, so they run
 # beside the rest
-test-max test-max-big test-max-all: $(BUILD_DIR)/tb/build_max/build_max
 
 test-max:
 	$(call run_suite,test-max,build_max,max build_register unbuilt_registers tap_and_reset)
@@ -238,9 +244,6 @@ $(eval $(call tb_rule,fuse_top,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/
 test-fuse-image:
 	$(call run_suite,test-fuse-image,fuse_image,)
 
-# The three fuse suites share one binary, which make builds once ahead of them
-test-fuse-load test-fuse-program test-fuse-cut: $(BUILD_DIR)/tb/fuse_top/fuse_top
-
 test-fuse-load:
 	$(call run_suite,test-fuse-load,fuse_top,load)
 
@@ -271,8 +274,6 @@ $(BUILD_DIR)/tb/test_fail_log/test_fail_log: $(MODEL_CPP) $(wildcard dv/model/*.
 test-diag-model:
 	$(call run_suite,test-diag-model,test_fail_log,$(CURDIR)/rtl/cfg/default/cmb_cfg_pkg.sv)
 
-test-diag test-diag-garbage test-diag-replay-a test-diag-replay-b: $(BUILD_DIR)/tb/diag_default/diag_default
-
 test-diag:
 	$(call run_suite,test-diag,diag_default,$(DIAG_CASES))
 
@@ -294,9 +295,6 @@ test-diag-lean:
 # Redundancy analysis, repair chain and retest at the top of the default build,
 # against the reference model and the analysis model. The suites share one binary.
 $(eval $(call tb_rule,repair_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_repair_test.cpp))
-
-test-repair-ra test-repair-builtin test-repair-chain test-repair-retest test-repair-reset: \
-  $(BUILD_DIR)/tb/repair_default/repair_default
 
 test-repair-ra:
 	$(call run_suite,test-repair-ra,repair_default,ra)
@@ -340,6 +338,21 @@ $(foreach variant,$(VARIANTS),$(eval $(call tb_rule,option_$(variant),rtl/cmb_de
 
 $(addprefix test-option-,$(VARIANTS)): test-option-%:
 	$(call run_suite,test-option-$*,option_$*,)
+
+# Binary of each suite
+SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_lean \
+	test-max:build_max test-max-big:build_max test-max-all:build_max test-model:test_model \
+	test-campaign-model:campaign_model test-campaign:campaign_rtl test-fuse-image:fuse_image \
+	test-fuse-load:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
+	test-diag-model:test_fail_log test-diag:diag_default test-diag-garbage:diag_default \
+	test-diag-replay-a:diag_default test-diag-replay-b:diag_default test-diag-max:diag_max \
+	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
+	test-repair-chain:repair_default test-repair-retest:repair_default \
+	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
+	test-audit-capture:audit_capture test-audit-repair:audit_repair \
+	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant))
+suite_binary = $(BUILD_DIR)/tb/$(word 2,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1)))
+$(foreach pair,$(SUITE_BINARIES),$(eval $(word 1,$(subst :, ,$(pair))): $(call suite_binary,$(pair))))
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the

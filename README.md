@@ -103,8 +103,8 @@ ccache in `build/ccache`, so a mutant copy recompiles only what its changed line
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal and coverage beside the tests. On an 8-core machine of this workplace, with other builds
-running, the whole run took 27 minutes from an empty build folder: 15 for lint, elab and
-`make test`, then 12 for the mutants (`.ci/run`, which prints the time of each stage).
+running, the whole run took 24 minutes from an empty build folder: 13 for lint, elab and
+`make test`, then 11 for the mutants (`.ci/run`, which prints the time of each stage).
 
 ## Measured results
 
