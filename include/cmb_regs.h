@@ -50,9 +50,6 @@
 #define CMB_REG_CHAIN_WORD0       0x074u
 #define CMB_REG_CHAIN_WORD1       0x075u
 #define CMB_REG_CHAIN_WORD2       0x076u
-#define CMB_REG_REPAIR_WORDS      0x200u
-#define CMB_REPAIR_WORD_STRIDE    4u
-#define CMB_REG_REPAIR_WORD(i, w) (CMB_REG_REPAIR_WORDS + CMB_REPAIR_WORD_STRIDE * (uint32_t)(i) + (uint32_t)(w))
 
 /* Fuse controller, repair option */
 #define CMB_REG_FUSE_BASE         0x0C0u
@@ -115,7 +112,6 @@
 #define CMB_CHAIN_WORD0_BYTE      0x1D0u
 #define CMB_CHAIN_WORD1_BYTE      0x1D4u
 #define CMB_CHAIN_WORD2_BYTE      0x1D8u
-#define CMB_REPAIR_WORD_BYTE(i, w) CMB_BYTE_ADDR(CMB_REG_REPAIR_WORD(i, w))
 #define CMB_FUSE_CMD_BYTE         0x300u
 #define CMB_FUSE_STATUS_BYTE      0x304u
 #define CMB_FUSE_RETRY_BYTE       0x308u
@@ -132,7 +128,7 @@
 #define CMB_ROM_EXP_BYTE(r)       CMB_BYTE_ADDR(CMB_REG_ROM_EXP(r))
 
 /* RESET AND CONSTANT VALUES */
-#define CMB_ID_VALUE              0x434D4201u
+#define CMB_ID_VALUE              0x434D4210u
 #define CMB_TOGGLE_BUDGET_RESET   0x0000FFFFu
 #define CMB_STEP_BUDGET_RESET     0x00100000u
 #define CMB_BYTE_MASK_RESET       0x0003FFFFu
@@ -351,12 +347,6 @@
 #define CMB_SPARE_ROW_BANK_SHIFT  16u
 #define CMB_SPARE_COL_EN          (1u << 8)
 #define CMB_SPARE_COL_BIT_MASK    0x000000FFu
-#define CMB_REPAIR_INFO_WORD      3u
-#define CMB_REPAIR_INFO_VERDICT_MASK  0x00000003u
-#define CMB_REPAIR_INFO_ROWS_SHIFT    4u
-#define CMB_REPAIR_INFO_ROWS_MASK     (0x7u << CMB_REPAIR_INFO_ROWS_SHIFT)
-#define CMB_REPAIR_INFO_COLS_SHIFT    8u
-#define CMB_REPAIR_INFO_COLS_MASK     (0x3u << CMB_REPAIR_INFO_COLS_SHIFT)
 
 /* REPAIR CHAIN */
 #define CMB_CHAIN_CAPTURE         (1u << 0)
@@ -366,6 +356,7 @@
 #define CMB_CHAIN_STATUS_BUSY     (1u << 0)
 #define CMB_CHAIN_STATUS_WINDOW   (1u << 1)
 #define CMB_CHAIN_STATUS_CAPTURED (1u << 2)
+#define CMB_CHAIN_STATUS_VALID    (1u << 3)
 
 /* FUSE CONTROLLER */
 #define CMB_FUSE_CMD_LOAD         (1u << 0)

@@ -398,7 +398,7 @@ module cmb_top
   bg_t          [NUM_INST-1:0]                 cmp_bg;
   logic         [NUM_INST-1:0]                 fifo_pop;
   fail_entry_t  [NUM_INST-1:0]                 fifo_entry;
-  logic                                        repair_update;
+  logic         [NUM_INST-1:0]                 repair_update;
   repair_word_t [NUM_INST-1:0]                 repair_segment;
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wrap
@@ -423,7 +423,7 @@ module cmb_top
         .o_cmp_bg        (cmp_bg[i]),
         .i_fifo_pop      (fifo_pop[i]),
         .o_fifo_entry    (fifo_entry[i]),
-        .i_repair_update (repair_update),
+        .i_repair_update (repair_update[i]),
         .i_repair_word   (repair_segment[i]),
         .o_mem_ce        (o_mem_ce[i]),
         .o_mem_we        (o_mem_we[i]),
@@ -476,22 +476,47 @@ module cmb_top
 
   // REPAIR
   if (HAS_REPAIR) begin : g_repair
-    logic         [NUM_INST-1:0] ra_inst_valid;
-    logic         [NUM_INST-1:0] ra_inst_busy;
-    ra_verdict_e  [NUM_INST-1:0] ra_verdict;
-    repair_word_t [NUM_INST-1:0] ra_word;
-    logic                        chain_update;
-    logic                        seg_clear;
-    logic                        seg_write;
-    logic         [  INST_W-1:0] seg_inst;
-    repair_word_t                seg_word;
-    logic                        fuse_update;
-    logic         [NUM_INST-1:0] prog_qualify;
-    logic         [  INST_W-1:0] prog_inst;
-    repair_word_t                prog_word;
-    logic                        group_seal;
+    logic         [   NUM_INST-1:0] ra_inst_valid;
+    logic         [   NUM_INST-1:0] ra_inst_busy;
+    ra_verdict_e  [   NUM_INST-1:0] ra_verdict;
+    repair_word_t [   NUM_INST-1:0] ra_word;
+    logic                           group_seal;
+    logic         [   NUM_INST-1:0] prog_qualify;
+    chain_cmd_t                     chain_root;
+    chain_cmd_t   [   NUM_INST-1:0] chain_cmd;
+    logic         [     NUM_INST:0] chain_serial;
+    logic                           chain_capture;
+    logic                           chain_use_analysis;
+    logic                           chain_shift;
+    logic                           chain_replace;
+    logic                           chain_update;
+    logic                           chain_inst_write;
+    logic         [CHAIN_WORDS-1:0] chain_window_write;
+    logic         [ REG_DATA_W-1:0] chain_wdata;
+    logic         [     INST_W-1:0] chain_inst;
+    repair_word_t                   chain_window;
+    logic                           chain_window_valid;
+    logic                           chain_captured;
+    logic                           chain_valid;
+    logic                           chain_rotating;
+    logic                           chain_ctrl_busy;
+    logic                           chain_applied;
+    logic                           fuse_clear;
+    logic                           fuse_capture;
+    logic                           fuse_update;
+    logic                           fuse_open;
+    logic                           fuse_go;
+    logic         [     INST_W-1:0] fuse_target;
+    repair_word_t                   fuse_word;
+    logic                           fuse_subst;
+    logic                           fuse_close;
+    logic                           fuse_at;
+    repair_word_t                   fuse_collected;
+    logic                           fuse_closed;
 
-    for (genvar i = 0; i < NUM_INST; i++) begin : g_ra
+    // Analysis and chain segment of every instance. The serial path runs from
+    // the controller down through the segments, so segment 0 leaves first.
+    for (genvar i = 0; i < NUM_INST; i++) begin : g_inst
       localparam inst_cfg_t CFG = cmb_cfg_pkg::INST[i];
 
       cmb_ra #(
@@ -514,43 +539,106 @@ module cmb_top
           .o_verdict   (ra_verdict[i]),
           .o_word      (ra_word[i])
       );
+
+      cmb_repair_seg #(
+          .INST_IDX(i)
+      ) u_seg (
+          .i_clk       (i_clk),
+          .i_rst_n     (core_rst_n),
+          .i_cmd       (chain_cmd[i]),
+          .i_serial    (chain_serial[i+1]),
+          .o_serial    (chain_serial[i]),
+          .i_ra_valid  (ra_inst_valid[i]),
+          .i_ra_verdict(ra_verdict[i]),
+          .i_ra_word   (ra_word[i]),
+          .i_applied   (o_mem_repair[i]),
+          .o_update    (repair_update[i]),
+          .o_word      (repair_segment[i])
+      );
     end
 
+    cmb_chain_tree u_chain_tree (
+        .i_clk  (i_clk),
+        .i_rst_n(core_rst_n),
+        .i_cmd  (chain_root),
+        .o_cmd  (chain_cmd)
+    );
+
     cmb_repair_ctrl u_repair_ctrl (
-        .i_clk           (i_clk),
-        .i_rst_n         (core_rst_n),
-        .i_reg_req       (reg_req),
-        .o_reg_rsp       (repair_rsp),
-        .i_run_busy      (status.busy),
-        .i_fuse_busy     (fuse_busy),
-        .i_abort         (seq_abort),
-        .i_pass_start    (pass_start),
-        .i_retest_pass   (retest_pass),
-        .i_inst_sel      (inst_sel),
-        .i_pass_end      (pass_end),
-        .o_retest_go     (retest_go),
-        .i_grp_end       (grp_end),
-        .i_rom_run       (rom_run),
-        .i_aborted       (aborted),
-        .i_err_code      (err_code),
-        .o_seal          (group_seal),
-        .i_ra_valid      (ra_inst_valid),
-        .i_ra_busy       (ra_inst_busy),
-        .i_ra_verdict    (ra_verdict),
-        .i_ra_word       (ra_word),
-        .o_ra_valid      (ra_valid),
-        .i_applied       (o_mem_repair),
-        .o_update        (chain_update),
-        .o_segment       (repair_segment),
-        .o_chain_busy    (chain_busy),
-        .i_fuse_seg_clear(seg_clear),
-        .i_fuse_seg_write(seg_write),
-        .i_fuse_seg_inst (seg_inst),
-        .i_fuse_seg_word (seg_word),
-        .i_fuse_update   (fuse_update),
-        .o_prog_qualify  (prog_qualify),
-        .i_prog_inst     (prog_inst),
-        .o_prog_word     (prog_word)
+        .i_clk               (i_clk),
+        .i_rst_n             (core_rst_n),
+        .i_reg_req           (reg_req),
+        .o_reg_rsp           (repair_rsp),
+        .i_run_busy          (status.busy),
+        .i_fuse_busy         (fuse_busy),
+        .i_abort             (seq_abort),
+        .i_pass_start        (pass_start),
+        .i_retest_pass       (retest_pass),
+        .i_inst_sel          (inst_sel),
+        .i_pass_end          (pass_end),
+        .o_retest_go         (retest_go),
+        .i_grp_end           (grp_end),
+        .i_rom_run           (rom_run),
+        .i_aborted           (aborted),
+        .i_err_code          (err_code),
+        .o_seal              (group_seal),
+        .i_ra_valid          (ra_inst_valid),
+        .i_ra_busy           (ra_inst_busy),
+        .i_ra_verdict        (ra_verdict),
+        .o_ra_valid          (ra_valid),
+        .o_chain_capture     (chain_capture),
+        .o_chain_use_analysis(chain_use_analysis),
+        .o_chain_shift       (chain_shift),
+        .o_chain_replace     (chain_replace),
+        .o_chain_update      (chain_update),
+        .o_chain_inst_write  (chain_inst_write),
+        .o_chain_window_write(chain_window_write),
+        .o_chain_wdata       (chain_wdata),
+        .i_chain_inst        (chain_inst),
+        .i_chain_window      (chain_window),
+        .i_chain_window_valid(chain_window_valid),
+        .i_chain_captured    (chain_captured),
+        .i_chain_valid       (chain_valid),
+        .i_chain_rotating    (chain_rotating),
+        .i_chain_busy        (chain_ctrl_busy),
+        .o_chain_busy        (chain_busy),
+        .o_prog_qualify      (prog_qualify)
+    );
+
+    cmb_chain_ctrl u_chain_ctrl (
+        .i_clk         (i_clk),
+        .i_rst_n       (core_rst_n),
+        .i_capture     (chain_capture),
+        .i_use_analysis(chain_use_analysis),
+        .i_shift       (chain_shift),
+        .i_replace     (chain_replace),
+        .i_update      (chain_update),
+        .i_inst_write  (chain_inst_write),
+        .i_window_write(chain_window_write),
+        .i_wdata       (chain_wdata),
+        .o_chain_inst  (chain_inst),
+        .o_window      (chain_window),
+        .o_window_valid(chain_window_valid),
+        .o_captured    (chain_captured),
+        .o_valid       (chain_valid),
+        .o_rotating    (chain_rotating),
+        .o_busy        (chain_ctrl_busy),
+        .o_applied     (chain_applied),
+        .i_fuse_clear  (fuse_clear),
+        .i_fuse_capture(fuse_capture),
+        .i_fuse_update (fuse_update),
+        .i_fuse_open   (fuse_open),
+        .i_fuse_go     (fuse_go),
+        .i_fuse_target (fuse_target),
+        .i_fuse_word   (fuse_word),
+        .i_fuse_subst  (fuse_subst),
+        .i_fuse_close  (fuse_close),
+        .o_fuse_at     (fuse_at),
+        .o_fuse_word   (fuse_collected),
+        .o_fuse_closed (fuse_closed),
+        .o_cmd         (chain_root),
+        .o_serial      (chain_serial[NUM_INST]),
+        .i_serial      (chain_serial[0])
     );
 
     cmb_fuse_ctrl u_fuse_ctrl (
@@ -562,7 +650,7 @@ module cmb_top
         .i_run_busy    (status.busy),
         .i_chain_busy  (chain_busy),
         .i_ra_valid    (ra_valid),
-        .i_chain_update(chain_update),
+        .i_chain_update(chain_applied),
         .o_busy        (fuse_busy),
         .o_irq         (fuse_irq),
         .o_repair_valid(o_repair_valid),
@@ -571,21 +659,22 @@ module cmb_top
         .i_fuse_rdata  (i_fuse_rdata),
         .o_fuse_pgm    (o_fuse_pgm),
         .o_fuse_bit    (o_fuse_bit),
-        .o_seg_clear   (seg_clear),
-        .o_seg_write   (seg_write),
-        .o_seg_inst    (seg_inst),
-        .o_seg_word    (seg_word),
-        .o_update      (fuse_update),
-        .i_prog_qualify(prog_qualify),
-        .o_prog_inst   (prog_inst),
-        .i_prog_word   (prog_word)
+        .o_fuse_clear  (fuse_clear),
+        .o_fuse_capture(fuse_capture),
+        .o_fuse_update (fuse_update),
+        .o_fuse_open   (fuse_open),
+        .o_fuse_go     (fuse_go),
+        .o_fuse_target (fuse_target),
+        .o_fuse_word   (fuse_word),
+        .o_fuse_subst  (fuse_subst),
+        .i_fuse_at     (fuse_at),
+        .i_fuse_word   (fuse_collected),
+        .o_fuse_close  (fuse_close),
+        .i_fuse_closed (fuse_closed),
+        .i_prog_qualify(prog_qualify)
     );
-
-    // The chain and the fuse load never run together, because each refuses to
-    // start while the other is busy.
-    assign repair_update = chain_update | fuse_update;
   end else begin : g_no_repair
-    assign repair_update  = 1'b0;
+    assign repair_update  = '0;
     assign repair_segment = '0;
     assign retest_go      = 1'b0;
     assign ra_valid       = 1'b0;
@@ -651,6 +740,53 @@ module cmb_top
   a_member_in_selection :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
     (grp_valid && run_active) |-> ((grp_mask & ~inst_sel) == '0));
+
+  a_update_every_instance :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+    (repair_update == '0) || (repair_update == '1))
+  else $error("repair update reached only some of the wrappers");
+
+  // A rotation leaves every segment as it was, except the ones it substituted.
+  // The segments are sampled when the first shift reaches them, after any
+  // capture or clear issued ahead of the rotation.
+  if (HAS_REPAIR) begin : g_rotation_check
+    logic                      first_shift;
+    logic                      begin_rotation;
+    logic                      substitute;
+    logic         [INST_W-1:0] target;
+    repair_word_t              target_word;
+
+    assign first_shift = g_repair.u_chain_ctrl.shift_now && (g_repair.u_chain_ctrl.done_r == '0);
+    assign begin_rotation = g_repair.u_chain_ctrl.begin_rotation;
+    assign substitute = g_repair.u_chain_ctrl.begin_target && g_repair.u_chain_ctrl.subst;
+    assign target = g_repair.u_chain_ctrl.target;
+    assign target_word = g_repair.u_chain_ctrl.target_word;
+
+    for (genvar i = 0; i < NUM_INST; i++) begin : g_inst
+      localparam int unsigned ROWS = int'(cmb_cfg_pkg::INST[i].spare_rows);
+      localparam int unsigned COLS = int'(cmb_cfg_pkg::INST[i].spare_cols);
+
+      repair_word_t before_r;
+      repair_word_t replaced_r;
+      logic         replaced_valid_r;
+
+      always_ff @(posedge i_clk) begin
+        if (first_shift) before_r <= repair_segment[i];
+
+        if (!core_rst_n || begin_rotation) replaced_valid_r <= 1'b0;
+        if (substitute && (32'(target) == i)) begin
+          replaced_valid_r <= 1'b1;
+          replaced_r <= repair_expand(repair_compress(target_word, ROWS, COLS), ROWS, COLS);
+        end
+      end
+
+      a_rotation_returns :
+      assert property (@(posedge i_clk) disable iff (!core_rst_n)
+        g_repair.u_chain_ctrl.rotation_done |->
+          (repair_segment[i] == (replaced_valid_r ? replaced_r : before_r)))
+      else $error("rotation changed the segment of instance %0d", i);
+    end
+  end
 `endif
 
 endmodule

@@ -218,6 +218,52 @@ package cmb_pkg;
   } repair_word_t;
 
   localparam int unsigned REPAIR_W = $bits(repair_word_t);
+  localparam int unsigned SPARE_ROW_W = $bits(spare_row_t);
+  localparam int unsigned SPARE_COL_W = $bits(spare_col_t);
+
+  // REPAIR CHAIN
+  // A segment holds only the spares of its instance, rows from bit 0 and then
+  // columns, each in repair word field order.
+  localparam int unsigned CHAIN_LAT = 3;  // controller to every segment
+  localparam int unsigned CHAIN_WORDS = 3;  // CHAIN_WORD0 to CHAIN_WORD2
+
+  typedef struct packed {
+    logic shift;
+    logic capture;
+    logic use_analysis;  // with capture, the merged word may be taken
+    logic update;
+    logic clear;
+  } chain_cmd_t;
+
+  function automatic int unsigned repair_seg_len(input int unsigned spare_rows,
+                                                 input int unsigned spare_cols);
+    return spare_rows * SPARE_ROW_W + spare_cols * SPARE_COL_W;
+  endfunction
+
+  function automatic logic [REPAIR_W-1:0] repair_compress(
+      input repair_word_t word, input int unsigned spare_rows, input int unsigned spare_cols);
+    logic [REPAIR_W-1:0] bits = '0;
+    for (int unsigned k = 0; k < MAX_SPARE_ROWS; k++) begin
+      if (k < spare_rows) bits[k*SPARE_ROW_W+:SPARE_ROW_W] = word.rows[k];
+    end
+    for (int unsigned k = 0; k < MAX_SPARE_COLS; k++) begin
+      if (k < spare_cols) bits[spare_rows*SPARE_ROW_W+k*SPARE_COL_W+:SPARE_COL_W] = word.cols[k];
+    end
+    return bits;
+  endfunction
+
+  function automatic repair_word_t repair_expand(input logic [REPAIR_W-1:0] bits,
+                                                 input int unsigned spare_rows,
+                                                 input int unsigned spare_cols);
+    repair_word_t word = '0;
+    for (int unsigned k = 0; k < MAX_SPARE_ROWS; k++) begin
+      if (k < spare_rows) word.rows[k] = bits[k*SPARE_ROW_W+:SPARE_ROW_W];
+    end
+    for (int unsigned k = 0; k < MAX_SPARE_COLS; k++) begin
+      if (k < spare_cols) word.cols[k] = bits[spare_rows*SPARE_ROW_W+k*SPARE_COL_W+:SPARE_COL_W];
+    end
+    return word;
+  endfunction
 
   typedef enum logic [1:0] {
     RA_CLEAN        = 2'd0,
@@ -289,7 +335,6 @@ package cmb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_FUSE_BASE = 10'h0C0;  // fuse block
   localparam logic [REG_ADDR_W-1:0] REG_ROM_BASE = 10'h0E0;  // ROM test block
   localparam logic [REG_ADDR_W-1:0] REG_LOG_RECORDS = 10'h100;  // 16 records x 8 words
-  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_WORDS = 10'h200;  // 32 instances x 4 words
 
   // CTRL bits, write one to act, reads zero
   localparam int unsigned CTRL_START = 0;

@@ -1,4 +1,4 @@
-// Fuse controller: image walk and load, append-only programming, recovery and raw reads.
+// Fuse controller: image load through the chain, append-only programming, recovery and raw reads.
 module cmb_fuse_ctrl
   import cmb_pkg::*;
   import cmb_fuse_pkg::*;
@@ -29,17 +29,20 @@ module cmb_fuse_ctrl
     output logic                   o_fuse_pgm,
     output logic [ FUSE_BIT_W-1:0] o_fuse_bit,
 
-    // repair segments
-    output logic                      o_seg_clear,
-    output logic                      o_seg_write,
-    output logic         [INST_W-1:0] o_seg_inst,
-    output repair_word_t              o_seg_word,
-    output logic                      o_update,
-
-    // PROGRAM source
-    input  logic         [NUM_INST-1:0] i_prog_qualify,
-    output logic         [  INST_W-1:0] o_prog_inst,
-    input  repair_word_t                i_prog_word
+    // repair chain
+    output logic                        o_fuse_clear,
+    output logic                        o_fuse_capture,
+    output logic                        o_fuse_update,
+    output logic                        o_fuse_open,
+    output logic                        o_fuse_go,
+    output logic         [  INST_W-1:0] o_fuse_target,
+    output repair_word_t                o_fuse_word,
+    output logic                        o_fuse_subst,    // 1 load, 0 PROGRAM
+    input  logic                        i_fuse_at,
+    input  repair_word_t                i_fuse_word,     // collected segment, valid with i_fuse_at
+    output logic                        o_fuse_close,
+    input  logic                        i_fuse_closed,
+    input  logic         [NUM_INST-1:0] i_prog_qualify
 );
 
   // REGISTER ADDRESSES
@@ -58,6 +61,12 @@ module cmb_fuse_ctrl
   localparam logic [PULSE_W-1:0] PULSE_RESET = 16'd450;
   localparam int unsigned CMD_W = 4;
 
+  // Cycles from the last update or clear to the end of a load. The chain
+  // applies an update to every wrapper within this time, so o_repair_valid
+  // never rises ahead of the repair.
+  localparam int unsigned SETTLE_CYCLES = 8;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
   typedef enum logic [2:0] {
     CTRL_IDLE,
     CTRL_ATTEMPT,    // segments cleared, walk started
@@ -65,7 +74,8 @@ module cmb_fuse_ctrl
     CTRL_PROG,
     CTRL_READ_REQ,
     CTRL_READ_WAIT,
-    CTRL_DONE        // results, update and interrupt in one cycle
+    CTRL_SETTLE,     // last update or clear of a load on its way
+    CTRL_DONE        // results and interrupt in one cycle
   } ctrl_state_e;
 
   typedef enum logic [2:0] {
@@ -85,6 +95,12 @@ module cmb_fuse_ctrl
   fuse_result_e                    outcome_r;  // result of the running command
   fuse_result_e                    outcome_nxt;
   logic                            load_job;
+  logic         [    SETTLE_W-1:0] settle_r;
+  logic         [    SETTLE_W-1:0] settle_nxt;
+  logic                            clear_set;
+  logic                            update_set;
+  logic                            clear_r;
+  logic                            update_r;
 
   // Settings and READ results, core reset
   logic         [     RETRY_W-1:0] retry_load_r;
@@ -114,9 +130,19 @@ module cmb_fuse_ctrl
   fuse_scan_t                      scan;
   logic                            walk_req_valid;
   logic         [ FUSE_ADDR_W-1:0] walk_req_addr;
+  logic                            walk_open;
+  logic                            walk_go;
+  logic         [      INST_W-1:0] walk_target;
+  repair_word_t                    walk_word;
+  logic                            walk_close;
   logic                            prog_start;
   logic                            prog_done;
   fuse_result_e                    prog_result;
+  logic                            prog_capture;
+  logic                            prog_open;
+  logic                            prog_go;
+  logic         [      INST_W-1:0] prog_target;
+  logic                            prog_close;
   logic                            prog_req_valid;
   logic                            prog_req_pgm;
   logic         [ FUSE_ADDR_W-1:0] prog_req_addr;
@@ -237,7 +263,10 @@ module cmb_fuse_ctrl
     job_nxt      = job_r;
     attempts_nxt = attempts_r;
     outcome_nxt  = outcome_r;
+    settle_nxt   = settle_r;
     prog_start   = 1'b0;
+    clear_set    = 1'b0;
+    update_set   = 1'b0;
 
     unique case (state_r)
       // The power-on load goes first, while no command can be accepted.
@@ -259,16 +288,22 @@ module cmb_fuse_ctrl
 
       CTRL_ATTEMPT: begin
         attempts_nxt = attempts_r + 1'b1;
+        clear_set    = load_job;
         state_nxt    = CTRL_WALK;
       end
 
+      // Only a good image is applied, and a corrupt one is cleared again so
+      // that no streamed record is left for a later chain UPDATE.
       CTRL_WALK: begin
         if (walk_done) begin
           if (retry) begin
             state_nxt = CTRL_ATTEMPT;
           end else if (load_job) begin
             outcome_nxt = scan.corrupt ? FUSE_RES_CORRUPT : FUSE_RES_OK;
-            state_nxt   = CTRL_DONE;
+            update_set  = !scan.corrupt && !scan.blank;
+            clear_set   = scan.corrupt;
+            settle_nxt  = SETTLE_W'(SETTLE_CYCLES);
+            state_nxt   = scan.blank ? CTRL_DONE : CTRL_SETTLE;
           end else if ((job_r == JOB_PROGRAM) && !scan.corrupt) begin
             prog_start = 1'b1;
             state_nxt  = CTRL_PROG;
@@ -300,6 +335,11 @@ module cmb_fuse_ctrl
         end
       end
 
+      CTRL_SETTLE: begin
+        if (settle_r != '0) settle_nxt = settle_r - 1'b1;
+        else if (!i_chain_busy) state_nxt = CTRL_DONE;
+      end
+
       CTRL_DONE: state_nxt = CTRL_IDLE;
 
       default: state_nxt = CTRL_IDLE;
@@ -312,6 +352,9 @@ module cmb_fuse_ctrl
       job_r       <= JOB_POWER_ON;
       attempts_r  <= '0;
       outcome_r   <= FUSE_RES_NONE;
+      settle_r    <= '0;
+      clear_r     <= 1'b0;
+      update_r    <= 1'b0;
       result_r    <= FUSE_RES_NONE;
       read_word_r <= '0;
     end else begin
@@ -319,6 +362,9 @@ module cmb_fuse_ctrl
       job_r      <= job_nxt;
       attempts_r <= attempts_nxt;
       outcome_r  <= outcome_nxt;
+      settle_r   <= settle_nxt;
+      clear_r    <= clear_set;
+      update_r   <= update_set;
       if (state_r == CTRL_DONE && job_r != JOB_POWER_ON) result_r <= outcome_r;
       if (state_r == CTRL_READ_WAIT && rd_valid) read_word_r <= rd;
     end
@@ -384,9 +430,13 @@ module cmb_fuse_ctrl
       .o_req_addr (walk_req_addr),
       .i_rd_valid (rd_valid),
       .i_rd       (rd),
-      .o_seg_write(o_seg_write),
-      .o_seg_inst (o_seg_inst),
-      .o_seg_word (o_seg_word)
+      .o_open     (walk_open),
+      .o_go       (walk_go),
+      .o_target   (walk_target),
+      .o_word     (walk_word),
+      .i_at       (i_fuse_at && (state_r == CTRL_WALK)),
+      .o_close    (walk_close),
+      .i_closed   (i_fuse_closed && (state_r == CTRL_WALK))
   );
 
   cmb_fuse_prog u_prog (
@@ -400,8 +450,14 @@ module cmb_fuse_ctrl
       .o_done     (prog_done),
       .o_result   (prog_result),
       .i_qualify  (i_prog_qualify),
-      .o_prog_inst(o_prog_inst),
-      .i_prog_word(i_prog_word),
+      .o_capture  (prog_capture),
+      .o_open     (prog_open),
+      .o_go       (prog_go),
+      .o_target   (prog_target),
+      .i_at       (i_fuse_at && (state_r == CTRL_PROG)),
+      .i_word     (i_fuse_word),
+      .o_close    (prog_close),
+      .i_closed   (i_fuse_closed && (state_r == CTRL_PROG)),
       .o_req_valid(prog_req_valid),
       .i_req_ready(port_req_ready),
       .o_req_pgm  (prog_req_pgm),
@@ -412,14 +468,13 @@ module cmb_fuse_ctrl
       .i_pgm_done (pgm_done)
   );
 
-  // Only the unit of the current state requests.
+  // Only the unit of the current state requests. The walk asks for its first
+  // word in the cycle in which it starts.
   assign port_req_valid = walk_req_valid || prog_req_valid || (state_r == CTRL_READ_REQ);
   always_comb begin
-    unique case (state_r)
-      CTRL_WALK: port_req_addr = walk_req_addr;
-      CTRL_PROG: port_req_addr = prog_req_addr;
-      default:   port_req_addr = read_addr_r;
-    endcase
+    if (walk_req_valid) port_req_addr = walk_req_addr;
+    else if (prog_req_valid) port_req_addr = prog_req_addr;
+    else port_req_addr = read_addr_r;
   end
 
   cmb_fuse_port u_port (
@@ -443,10 +498,16 @@ module cmb_fuse_ctrl
   );
 
   // OUTPUTS
-  // A corrupt load clears the segments again, so no staged record is left for
-  // a later chain UPDATE.
-  assign o_seg_clear    = load_job && ((state_r == CTRL_ATTEMPT) || (load_end && scan.corrupt));
-  assign o_update       = load_end && load_good && i_rst_n;
+  // Each unit holds its chain requests low outside its own state.
+  assign o_fuse_clear   = clear_r;
+  assign o_fuse_capture = prog_capture;
+  assign o_fuse_update  = update_r;
+  assign o_fuse_open    = walk_open || prog_open;
+  assign o_fuse_go      = walk_go || prog_go;
+  assign o_fuse_target  = (state_r == CTRL_PROG) ? prog_target : walk_target;
+  assign o_fuse_word    = walk_word;
+  assign o_fuse_subst   = (state_r != CTRL_PROG);
+  assign o_fuse_close   = walk_close || prog_close;
   assign o_irq          = (state_r == CTRL_DONE) && i_rst_n;
   assign o_busy         = pending_r || (state_r != CTRL_IDLE);
   assign o_repair_valid = repair_valid_r;
@@ -459,6 +520,45 @@ module cmb_fuse_ctrl
   localparam int unsigned IDLE_BOUND = 16;
   localparam int unsigned OPS_BOUND = 1 << 17;
 
+  function automatic int unsigned chain_length();
+    int unsigned length = 0;
+    for (int unsigned i = 0; i < NUM_INST; i++) begin
+      length += repair_seg_len(int'(cmb_cfg_pkg::INST[i].spare_rows),
+                               int'(cmb_cfg_pkg::INST[i].spare_cols));
+    end
+    return length;
+  endfunction
+
+  localparam int unsigned WAIT_BOUND = chain_length() + 16;
+
+  // Chain handshake state
+  logic        rotation_r;  // opened, not yet closed
+  logic        go_out_r;  // go sent, at not yet seen
+  logic        close_out_r;
+  logic        chain_wait;
+  logic [11:0] wait_cycles_r;  // cycles since the last go or close
+
+  assign chain_wait = ((o_fuse_go || go_out_r) && !i_fuse_at)
+                   || ((o_fuse_close || close_out_r) && !i_fuse_closed);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotation_r    <= 1'b0;
+      go_out_r      <= 1'b0;
+      close_out_r   <= 1'b0;
+      wait_cycles_r <= '0;
+    end else begin
+      if (o_fuse_open) rotation_r <= 1'b1;
+      else if (i_fuse_closed) rotation_r <= 1'b0;
+      if (o_fuse_go) go_out_r <= 1'b1;
+      else if (i_fuse_at) go_out_r <= 1'b0;
+      if (o_fuse_close) close_out_r <= 1'b1;
+      else if (i_fuse_closed) close_out_r <= 1'b0;
+      if (o_fuse_go || o_fuse_close) wait_cycles_r <= '0;
+      else if (chain_wait) wait_cycles_r <= wait_cycles_r + 12'(wait_cycles_r != '1);
+    end
+  end
+
   logic [ 4:0] port_idle_r;  // busy cycles since the macro port last worked
   logic [19:0] ops_r;  // macro operations of the running command
 
@@ -467,8 +567,12 @@ module cmb_fuse_ctrl
       port_idle_r <= '0;
       ops_r       <= '0;
     end else begin
-      port_idle_r <= (o_fuse_sense || o_fuse_pgm) ? '0 : port_idle_r + 5'(port_idle_r != '1);
-      ops_r       <= ops_r + 20'(port_req_valid && port_req_ready);
+      if (o_fuse_sense || o_fuse_pgm || chain_wait || (state_r == CTRL_SETTLE)) begin
+        port_idle_r <= '0;
+      end else begin
+        port_idle_r <= port_idle_r + 5'(port_idle_r != '1);
+      end
+      ops_r <= ops_r + 20'(port_req_valid && port_req_ready);
     end
   end
 
@@ -484,17 +588,64 @@ module cmb_fuse_ctrl
   ));
 
   a_walk_owns_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_req_valid |-> state_r == CTRL_WALK);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_req_valid |-> state_r == CTRL_WALK || state_r == CTRL_ATTEMPT);
 
   a_prog_owns_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_req_valid |-> state_r == CTRL_PROG);
 
+  a_one_chain_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_fuse_clear, o_fuse_capture, o_fuse_update, o_fuse_open, o_fuse_go, o_fuse_close}
+  ));
+
+  a_open_after_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fuse_open |-> !rotation_r);
+
+  a_go_after_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fuse_go |-> rotation_r && !go_out_r && !close_out_r);
+
+  a_close_after_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fuse_close |-> rotation_r && !go_out_r && !close_out_r);
+
+  a_at_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fuse_at |-> go_out_r);
+
+  a_closed_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fuse_closed |-> close_out_r);
+
+  a_steps_outside_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fuse_clear || o_fuse_capture || o_fuse_update |-> !rotation_r);
+
+  a_rotation_closed_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CTRL_DONE |-> !rotation_r);
+
+  a_go_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fuse_go |-> 32'(o_fuse_target) < NUM_INST);
+
+  a_no_go_while_sensing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    go_out_r || close_out_r || o_fuse_go |-> !o_fuse_sense && !o_fuse_pgm);
+
+  a_subst_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fuse_go |-> o_fuse_subst == load_job);
+
+  a_clear_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fuse_clear |-> load_job);
+
+  a_capture_in_program :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fuse_capture |-> job_r == JOB_PROGRAM);
+
   a_update_only_good_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_update |-> load_job && !scan.corrupt && !scan.blank);
+    o_fuse_update |-> load_job && state_r == CTRL_SETTLE && !scan.corrupt && !scan.blank);
 
-  a_stage_only_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_write |-> load_job);
+  a_chain_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_cycles_r) <= WAIT_BOUND);
 
   a_irq_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |=> !o_irq);

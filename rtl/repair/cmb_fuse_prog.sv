@@ -1,4 +1,4 @@
-// Fuse programming: segment append with read-back, and repair of a partial word.
+// Fuse programming: segment append from the chain with read-back, and repair of a partial word.
 module cmb_fuse_prog
   import cmb_pkg::*;
   import cmb_fuse_pkg::*;
@@ -20,8 +20,14 @@ module cmb_fuse_prog
 
     // PROGRAM source
     input  logic         [NUM_INST-1:0] i_qualify,
-    output logic         [  INST_W-1:0] o_prog_inst,
-    input  repair_word_t                i_prog_word,  // may follow o_prog_inst one cycle late
+    output logic                        o_capture,
+    output logic                        o_open,
+    output logic                        o_go,
+    output logic         [  INST_W-1:0] o_target,
+    input  logic                        i_at,
+    input  repair_word_t                i_word,     // collected segment, valid with i_at
+    output logic                        o_close,
+    input  logic                        i_closed,
 
     // port
     output logic                         o_req_valid,
@@ -34,11 +40,16 @@ module cmb_fuse_prog
     input  logic                         i_pgm_done
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     PROG_IDLE,
     PROG_SIZE,        // room for the segment
     PROG_PROBE_REQ,   // the append position decides the void rule
     PROG_PROBE_WAIT,
+    PROG_CAPTURE,     // chain loaded from the analyses
+    PROG_OPEN,
+    PROG_GO,
+    PROG_ROTATE,      // next qualifying segment on its way to the controller
+    PROG_CLOSE,       // rest of the rotation
     PROG_WORD,        // target of the next word
     PROG_READ_REQ,    // word as found
     PROG_READ_WAIT,
@@ -83,6 +94,22 @@ module cmb_fuse_prog
   logic         [    RETRY_W-1:0] round_nxt;
   fuse_result_e                   result_r;
   fuse_result_e                   result_nxt;
+  logic                           open_r;  // rotation open
+  logic                           open_nxt;
+  logic                           finish_r;  // the command ends once the rotation is closed
+  logic                           finish_nxt;
+  repair_word_t                   word_r;  // collected word of the current record
+
+  // Chain requests, registered
+  logic                           capture_set;
+  logic                           open_set;
+  logic                           go_set;
+  logic                           close_set;
+  logic                           capture_r;
+  logic                           open_pulse_r;
+  logic                           go_r;
+  logic                           close_r;
+  logic         [     INST_W-1:0] go_target_r;
 
   // SEGMENT SIZE
   logic         [            6:0] qualify_count;
@@ -116,6 +143,8 @@ module cmb_fuse_prog
   logic                   record_word;
   logic                   crc_word;
   logic                   last_word;
+  logic                   next_record;  // the word after this one starts a record
+  logic                   next_crc;
 
   assign header_data = {FUSE_HEADER_TAG, 8'h00, len_r};
   assign header_word = fuse_encode(header_data);
@@ -124,6 +153,8 @@ module cmb_fuse_prog
   assign record_word = (index_r != '0) && (index_r < len_r - FUSE_LEN_W'(2));
   assign crc_word = (index_r == len_r - FUSE_LEN_W'(2));
   assign last_word = (index_r == len_r - FUSE_LEN_W'(1));
+  assign next_record = (index_r[1:0] == 2'd0) && (index_r < len_r - FUSE_LEN_W'(3));
+  assign next_crc = (index_r == len_r - FUSE_LEN_W'(3));
 
   always_comb begin
     if (commit_only_r) begin
@@ -132,10 +163,10 @@ module cmb_fuse_prog
       data_nxt = header_data;
     end else if (record_word) begin
       unique case (record_part)
-        2'd0:    data_nxt = FUSE_DATA_W'(next_inst);
-        2'd1:    data_nxt = i_prog_word[FUSE_DATA_W-1:0];
-        2'd2:    data_nxt = i_prog_word[2*FUSE_DATA_W-1:FUSE_DATA_W];
-        default: data_nxt = FUSE_DATA_W'(i_prog_word[REPAIR_W-1:2*FUSE_DATA_W]);
+        2'd0:    data_nxt = FUSE_DATA_W'(inst_r);
+        2'd1:    data_nxt = word_r[FUSE_DATA_W-1:0];
+        2'd2:    data_nxt = word_r[2*FUSE_DATA_W-1:FUSE_DATA_W];
+        default: data_nxt = FUSE_DATA_W'(word_r[REPAIR_W-1:2*FUSE_DATA_W]);
       endcase
     end else if (crc_word) begin
       data_nxt = ~crc_r;
@@ -167,19 +198,25 @@ module cmb_fuse_prog
 
   // SEQUENCE
   always_comb begin
-    state_nxt  = state_r;
-    pos_nxt    = pos_r;
-    len_nxt    = len_r;
-    index_nxt  = index_r;
-    void_nxt   = void_r;
-    remain_nxt = remain_r;
-    inst_nxt   = inst_r;
-    crc_nxt    = crc_r;
-    target_nxt = target_r;
-    stray_nxt  = stray_r;
-    to_pulse_nxt   = to_pulse_r;
-    round_nxt  = round_r;
-    result_nxt = result_r;
+    state_nxt    = state_r;
+    pos_nxt      = pos_r;
+    len_nxt      = len_r;
+    index_nxt    = index_r;
+    void_nxt     = void_r;
+    remain_nxt   = remain_r;
+    inst_nxt     = inst_r;
+    crc_nxt      = crc_r;
+    target_nxt   = target_r;
+    stray_nxt    = stray_r;
+    to_pulse_nxt = to_pulse_r;
+    round_nxt    = round_r;
+    result_nxt   = result_r;
+    open_nxt     = open_r;
+    finish_nxt   = finish_r;
+    capture_set  = 1'b0;
+    open_set     = 1'b0;
+    go_set       = 1'b0;
+    close_set    = 1'b0;
 
     unique case (state_r)
       PROG_IDLE: begin
@@ -225,20 +262,46 @@ module cmb_fuse_prog
               state_nxt  = PROG_DONE;
             end else begin
               void_nxt  = 1'b1;
-              state_nxt = PROG_WORD;
+              state_nxt = PROG_CAPTURE;
             end
           end else begin
-            state_nxt = PROG_WORD;
+            state_nxt = PROG_CAPTURE;
           end
+        end
+      end
+
+      // The checks of the append position have passed, and nothing is written yet.
+      PROG_CAPTURE: begin
+        capture_set = 1'b1;
+        state_nxt   = PROG_WORD;
+      end
+
+      PROG_OPEN: begin
+        open_set  = 1'b1;
+        open_nxt  = 1'b1;
+        state_nxt = PROG_GO;
+      end
+
+      PROG_GO: begin
+        go_set     = 1'b1;
+        inst_nxt   = next_inst;
+        remain_nxt = remain_r & ~(NUM_INST'(1) << next_inst);
+        state_nxt  = PROG_ROTATE;
+      end
+
+      PROG_ROTATE: begin
+        if (i_at) state_nxt = PROG_WORD;
+      end
+
+      PROG_CLOSE: begin
+        if (i_closed) begin
+          open_nxt  = 1'b0;
+          state_nxt = finish_r ? PROG_DONE : PROG_WORD;
         end
       end
 
       PROG_WORD: begin
         target_nxt = void_r ? FUSE_ALL_ONES : fuse_encode(data_nxt);
-        if (!recover_r && !void_r && record_word && (record_part == 2'd0)) begin
-          inst_nxt   = next_inst;
-          remain_nxt = remain_r & ~(NUM_INST'(1) << next_inst);
-        end
         if (!void_r && (index_r == '0)) begin
           crc_nxt = crc32c_step(CRC_INIT, data_nxt);
         end else if (!void_r && record_word) begin
@@ -303,7 +366,20 @@ module cmb_fuse_prog
           end else if (pass) begin
             index_nxt = index_r + 1'b1;
             pos_nxt   = pos_r + 1'b1;
-            state_nxt = PROG_WORD;
+            if (index_r == '0) begin
+              state_nxt = PROG_OPEN;
+            end else if (next_record) begin
+              go_set     = 1'b1;
+              inst_nxt   = next_inst;
+              remain_nxt = remain_r & ~(NUM_INST'(1) << next_inst);
+              state_nxt  = PROG_ROTATE;
+            end else if (next_crc) begin
+              close_set  = 1'b1;
+              finish_nxt = 1'b0;
+              state_nxt  = PROG_CLOSE;
+            end else begin
+              state_nxt = PROG_WORD;
+            end
           end else if (may_repulse) begin
             round_nxt = round_r + 1'b1;
             to_pulse_nxt = target_r & ~i_rd.raw;
@@ -326,6 +402,13 @@ module cmb_fuse_prog
 
       default: state_nxt = PROG_IDLE;
     endcase
+
+    // A verify failure inside the rotation lets it complete first.
+    if ((state_nxt == PROG_DONE) && open_r && (state_r != PROG_CLOSE)) begin
+      close_set  = 1'b1;
+      finish_nxt = 1'b1;
+      state_nxt  = PROG_CLOSE;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -346,20 +429,36 @@ module cmb_fuse_prog
       to_pulse_r    <= '0;
       round_r       <= '0;
       result_r      <= FUSE_RES_NONE;
+      open_r        <= 1'b0;
+      finish_r      <= 1'b0;
+      word_r        <= '0;
+      capture_r     <= 1'b0;
+      open_pulse_r  <= 1'b0;
+      go_r          <= 1'b0;
+      close_r       <= 1'b0;
+      go_target_r   <= '0;
     end else begin
-      state_r  <= state_nxt;
-      pos_r    <= pos_nxt;
-      len_r    <= len_nxt;
-      index_r  <= index_nxt;
-      void_r   <= void_nxt;
-      remain_r <= remain_nxt;
-      inst_r   <= inst_nxt;
-      crc_r    <= crc_nxt;
-      target_r <= target_nxt;
-      stray_r  <= stray_nxt;
+      state_r      <= state_nxt;
+      pos_r        <= pos_nxt;
+      len_r        <= len_nxt;
+      index_r      <= index_nxt;
+      void_r       <= void_nxt;
+      remain_r     <= remain_nxt;
+      inst_r       <= inst_nxt;
+      crc_r        <= crc_nxt;
+      target_r     <= target_nxt;
+      stray_r      <= stray_nxt;
       to_pulse_r   <= to_pulse_nxt;
-      round_r  <= round_nxt;
-      result_r <= result_nxt;
+      round_r      <= round_nxt;
+      result_r     <= result_nxt;
+      open_r       <= open_nxt;
+      finish_r     <= finish_nxt;
+      capture_r    <= capture_set;
+      open_pulse_r <= open_set;
+      go_r         <= go_set;
+      close_r      <= close_set;
+      if (go_set) go_target_r <= next_inst;
+      if (state_r == PROG_ROTATE && i_at) word_r <= i_word;
       if (state_r == PROG_WORD) data_r <= data_nxt;
       if (state_r == PROG_IDLE && i_start) begin
         recover_r <= i_recover;
@@ -379,7 +478,11 @@ module cmb_fuse_prog
   assign o_req_bit = pulse_bit;
   assign o_done = (state_r == PROG_DONE);
   assign o_result = result_r;
-  assign o_prog_inst = inst_r;
+  assign o_capture = capture_r;
+  assign o_open = open_pulse_r;
+  assign o_go = go_r;
+  assign o_target = go_target_r;
+  assign o_close = close_r;
 
   logic unused;
   assign unused = ^{i_rd.corrected, qualify_count[6]};
@@ -417,6 +520,61 @@ module cmb_fuse_prog
 
   a_rounds_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) round_r <= i_retry || state_r == PROG_IDLE);
+
+  // Rotation handshake
+  logic              moving_r;  // go or close sent, answer not yet seen
+  logic              went_r;  // a go was sent in this rotation
+  logic [INST_W-1:0] last_target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moving_r      <= 1'b0;
+      went_r        <= 1'b0;
+      last_target_r <= '0;
+    end else begin
+      if (o_go || o_close) moving_r <= 1'b1;
+      else if (i_at || i_closed) moving_r <= 1'b0;
+      if (o_open) went_r <= 1'b0;
+      else if (o_go) went_r <= 1'b1;
+      if (o_go) last_target_r <= o_target;
+    end
+  end
+
+  a_capture_in_program :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture |-> !recover_r && !open_r);
+
+  a_open_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |-> !moving_r && $past(!open_r));
+
+  a_go_in_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> open_r && !moving_r && !o_open);
+
+  a_close_in_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_close |-> open_r && !moving_r && !o_open && !o_go);
+
+  a_go_qualifies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_go |-> 32'(o_target) < NUM_INST && ((64'(i_qualify) >> o_target) & 64'd1) != '0);
+
+  a_targets_ascend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_go && went_r |-> o_target > last_target_r);
+
+  a_at_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_at |-> state_r == PROG_ROTATE);
+
+  a_closed_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_closed |-> state_r == PROG_CLOSE);
+
+  a_no_port_while_moving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) moving_r |-> !o_req_valid);
+
+  a_every_record_collected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close && !finish_r |-> remain_r == '0);
+
+  a_done_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !open_r);
 
   a_commit_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

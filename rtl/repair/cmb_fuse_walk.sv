@@ -1,4 +1,4 @@
-// Fuse image walk, one attempt, with record staging.
+// Fuse image walk, one attempt, streaming the records of each segment into the chain.
 module cmb_fuse_walk
   import cmb_pkg::*;
   import cmb_fuse_pkg::*;
@@ -10,7 +10,7 @@ module cmb_fuse_walk
 
     // attempt
     input  logic       i_start,
-    input  logic       i_stage,  // write the records of checked segments to the repair segments
+    input  logic       i_stage,  // stream committed segments into the chain
     output logic       o_done,   // one cycle, o_scan holds until the next start
     output fuse_scan_t o_scan,
 
@@ -21,16 +21,22 @@ module cmb_fuse_walk
     input  logic                         i_rd_valid,
     input  fuse_read_t                   i_rd,
 
-    // repair segments
-    output logic                      o_seg_write,
-    output logic         [INST_W-1:0] o_seg_inst,
-    output repair_word_t              o_seg_word
+    // chain rotation
+    output logic                      o_open,
+    output logic                      o_go,
+    output logic         [INST_W-1:0] o_target,
+    output repair_word_t              o_word,
+    input  logic                      i_at,
+    output logic                      o_close,
+    input  logic                      i_closed
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_REQ,
-    WALK_WAIT
+    WALK_WAIT,
+    WALK_ROTATE,  // record on its way to its chain segment
+    WALK_CLOSE    // rest of the rotation
   } walk_state_e;
 
   // Kind of the word being read. The commit word of a segment is read right
@@ -60,6 +66,13 @@ module cmb_fuse_walk
   endfunction
 
   localparam logic [MAX_INST-1:0][SPARE_W-1:0] SPARE_ALLOWED = spare_allowed();
+
+  function automatic logic [SPARE_W-1:0] spare_enables(input repair_word_t word);
+    logic [SPARE_W-1:0] enables;
+    for (int unsigned k = 0; k < MAX_SPARE_ROWS; k++) enables[k] = word.rows[k].en;
+    for (int unsigned k = 0; k < MAX_SPARE_COLS; k++) enables[MAX_SPARE_ROWS+k] = word.cols[k].en;
+    return enables;
+  endfunction
 
   walk_state_e                     state_r;
   walk_state_e                     state_nxt;
@@ -104,13 +117,31 @@ module cmb_fuse_walk
   logic         [FUSE_COUNT_W-1:0] segments_nxt;
   logic         [FUSE_COUNT_W-1:0] records_r;
   logic         [FUSE_COUNT_W-1:0] records_nxt;
+  logic                            any_record_r;  // a record of this segment was read
+  logic                            any_record_nxt;
+  logic                            open_r;  // rotation open
+  logic                            open_nxt;
+  logic                            finish_r;  // the walk ends once the rotation is closed
+  logic                            finish_nxt;
   fuse_scan_t                      scan_r;
   fuse_scan_t                      scan_nxt;
   logic                            done_r;
+  logic                            done;
   logic                            stop;
   logic                            fail;
   logic                            fail_partial;
-  logic                            seg_write;
+  logic                            segment_end;
+  logic                            read_now;
+
+  // Chain requests, registered
+  logic                            open_set;
+  logic                            go_set;
+  logic                            close_set;
+  logic                            open_pulse_r;
+  logic                            go_r;
+  logic                            close_r;
+  logic         [      INST_W-1:0] target_r;
+  repair_word_t                    word_r;
 
   // WORD CHECKS
   logic         [    FUSE_POS_W:0] header_sum;
@@ -122,6 +153,7 @@ module cmb_fuse_walk
   logic         [     SPARE_W-1:0] spare_en;
   logic                            spare_bad;
   logic                            inst_bad;
+  logic                            order_bad;
   logic                            crc_bad;
 
   assign header_len = i_rd.data[FUSE_LEN_W-1:0];
@@ -145,17 +177,14 @@ module cmb_fuse_walk
   // Record word m of the body: word 0 is the instance, words 1 to 3 the repair word.
   assign part = pos_r[1:0] - header_r[1:0] - 2'd1;
   assign record = repair_word_t'({i_rd.data[REPAIR_W-2*FUSE_DATA_W-1:0], word2_r, word1_r});
-  always_comb begin
-    for (int unsigned k = 0; k < MAX_SPARE_ROWS; k++) begin
-      spare_en[k] = record.rows[k].en;
-    end
-    for (int unsigned k = 0; k < MAX_SPARE_COLS; k++) begin
-      spare_en[MAX_SPARE_ROWS+k] = record.cols[k].en;
-    end
-  end
+  assign spare_en = spare_enables(record);
   assign spare_bad = |(spare_en & ~SPARE_ALLOWED[inst_r]);
-  assign inst_bad  = i_rd.data >= FUSE_DATA_W'(NUM_INST);
-  assign crc_bad   = i_rd.data != ~crc_r;
+  assign inst_bad = i_rd.data >= FUSE_DATA_W'(NUM_INST);
+  assign crc_bad = i_rd.data != ~crc_r;
+
+  // Records of a segment must follow the order in which chain segments pass
+  // the controller, so an instance at or below the one before is corrupt.
+  assign order_bad = any_record_r && (i_rd.data[INST_W-1:0] <= inst_r);
 
   // WALK
   always_comb begin
@@ -180,10 +209,17 @@ module cmb_fuse_walk
     cut_seen_nxt       = cut_seen_r;
     segments_nxt       = segments_r;
     records_nxt        = records_r;
+    any_record_nxt     = any_record_r;
+    open_nxt           = open_r;
+    finish_nxt         = finish_r;
     stop               = 1'b0;
     fail               = 1'b0;
     fail_partial       = 1'b0;
-    seg_write          = 1'b0;
+    segment_end        = 1'b0;
+    done               = 1'b0;
+    open_set           = 1'b0;
+    go_set             = 1'b0;
+    close_set          = 1'b0;
 
     unique case (state_r)
       WALK_IDLE: begin
@@ -203,9 +239,7 @@ module cmb_fuse_walk
         end
       end
 
-      WALK_REQ: begin
-        if (i_req_ready) state_nxt = WALK_WAIT;
-      end
+      WALK_REQ: ;
 
       WALK_WAIT: begin
         if (i_rd_valid) begin
@@ -225,6 +259,7 @@ module cmb_fuse_walk
                 fail          = (pos_r == LAST_WORD) && !any_segment_r;
               end else if (header_ok) begin
                 any_segment_nxt = 1'b1;
+                any_record_nxt  = 1'b0;
                 kind_nxt        = POS_COMMIT;
                 len_nxt         = header_len;
                 seg_end_nxt     = header_sum[FUSE_POS_W-1:0];
@@ -254,6 +289,12 @@ module cmb_fuse_walk
                 stop = 1'b1;
                 fail = 1'b1;
               end
+
+              // Only a committed segment can end up applied, so only it is streamed.
+              if (stage_r && commit_ok) begin
+                open_set = 1'b1;
+                open_nxt = 1'b1;
+              end
             end
 
             // Skipped segments are only searched for the commit constant.
@@ -268,14 +309,15 @@ module cmb_fuse_walk
                 crc_nxt = crc32c_step(crc_r, i_rd.data);
                 unique case (part)
                   2'd0: begin
-                    fail     = inst_bad;
-                    inst_nxt = i_rd.data[INST_W-1:0];
+                    fail           = inst_bad || order_bad;
+                    inst_nxt       = i_rd.data[INST_W-1:0];
+                    any_record_nxt = 1'b1;
                   end
                   2'd1: word1_nxt = i_rd.data;
                   2'd2: word2_nxt = i_rd.data;
                   default: begin
-                    fail      = spare_bad;
-                    seg_write = stage_r && !spare_bad;
+                    fail   = spare_bad;
+                    go_set = open_r && !spare_bad;
                   end
                 endcase
               end
@@ -292,10 +334,11 @@ module cmb_fuse_walk
                 fail = (seg_end_r == FUSE_END);
                 fail_partial = (seg_end_r == FUSE_END);
               end else if (pos_r == crc_pos_r) begin
-                header_nxt = seg_end_r;
-                kind_nxt   = POS_HEADER;
-                pos_nxt    = seg_end_r;
-                stop       = (seg_end_r == FUSE_END);
+                header_nxt  = seg_end_r;
+                kind_nxt    = POS_HEADER;
+                pos_nxt     = seg_end_r;
+                stop        = (seg_end_r == FUSE_END);
+                segment_end = 1'b1;
                 if (cut_r) begin
                   cut_seen_nxt = 1'b1;
                 end else begin
@@ -320,12 +363,44 @@ module cmb_fuse_walk
               end
             end
           endcase
-          if (stop) state_nxt = WALK_IDLE;
+
+          // An open rotation always completes, also after a failed check.
+          if (open_r && (stop || segment_end)) begin
+            close_set  = 1'b1;
+            finish_nxt = stop;
+            state_nxt  = WALK_CLOSE;
+          end else if (stop) begin
+            done      = 1'b1;
+            state_nxt = WALK_IDLE;
+          end else if (go_set) begin
+            state_nxt = WALK_ROTATE;
+          end
+        end
+      end
+
+      WALK_ROTATE: begin
+        if (i_at) state_nxt = WALK_REQ;
+      end
+
+      WALK_CLOSE: begin
+        if (i_closed) begin
+          open_nxt = 1'b0;
+          if (finish_r) begin
+            done      = 1'b1;
+            state_nxt = WALK_IDLE;
+          end else begin
+            state_nxt = WALK_REQ;
+          end
         end
       end
 
       default: state_nxt = WALK_IDLE;
     endcase
+
+    // The next word is requested in the cycle in which it is decided, which
+    // saves a cycle per word and pays for the chain's answer time of each record.
+    read_now = (state_nxt == WALK_REQ);
+    if (read_now && i_req_ready) state_nxt = WALK_WAIT;
   end
 
   // RESULT
@@ -369,8 +444,16 @@ module cmb_fuse_walk
       cut_seen_r       <= 1'b0;
       segments_r       <= '0;
       records_r        <= '0;
+      any_record_r     <= 1'b0;
+      open_r           <= 1'b0;
+      finish_r         <= 1'b0;
       scan_r           <= '0;
       done_r           <= 1'b0;
+      open_pulse_r     <= 1'b0;
+      go_r             <= 1'b0;
+      close_r          <= 1'b0;
+      target_r         <= '0;
+      word_r           <= '0;
     end else begin
       state_r          <= state_nxt;
       kind_r           <= kind_nxt;
@@ -393,20 +476,32 @@ module cmb_fuse_walk
       cut_seen_r       <= cut_seen_nxt;
       segments_r       <= segments_nxt;
       records_r        <= records_nxt;
+      any_record_r     <= any_record_nxt;
+      open_r           <= open_nxt;
+      finish_r         <= finish_nxt;
       scan_r           <= scan_nxt;
-      done_r           <= stop;
+      done_r           <= done;
+      open_pulse_r     <= open_set;
+      go_r             <= go_set;
+      close_r          <= close_set;
+      if (go_set) begin
+        target_r <= inst_r;
+        word_r   <= record;
+      end
       if (i_start && state_r == WALK_IDLE) stage_r <= i_stage;
     end
   end
 
   // OUTPUTS
-  assign o_done      = done_r;
-  assign o_scan      = scan_r;
-  assign o_req_valid = (state_r == WALK_REQ);
-  assign o_req_addr  = pos_r[FUSE_ADDR_W-1:0];
-  assign o_seg_write = seg_write;
-  assign o_seg_inst  = inst_r;
-  assign o_seg_word  = record;
+  assign o_done = done_r;
+  assign o_scan = scan_r;
+  assign o_req_valid = read_now;
+  assign o_req_addr = pos_nxt[FUSE_ADDR_W-1:0];
+  assign o_open = open_pulse_r;
+  assign o_go = go_r;
+  assign o_target = target_r;
+  assign o_word = word_r;
+  assign o_close = close_r;
 
   logic unused;
   assign unused = ^{i_rd.corrected, i_rd.data[FUSE_DATA_W-1:REPAIR_W-2*FUSE_DATA_W]};
@@ -417,7 +512,7 @@ module cmb_fuse_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == WALK_IDLE);
 
   a_read_in_array :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> pos_r < FUSE_END);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> pos_nxt < FUSE_END);
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -427,9 +522,62 @@ module cmb_fuse_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == WALK_WAIT && kind_r == POS_BODY |-> pos_r > header_r && pos_r <= crc_pos_r);
 
-  a_stage_only_checked :
+  // Rotation handshake
+  logic              moving_r;  // go or close sent, answer not yet seen
+  logic              went_r;  // a go was sent in this rotation
+  logic [INST_W-1:0] last_target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moving_r      <= 1'b0;
+      went_r        <= 1'b0;
+      last_target_r <= '0;
+    end else begin
+      if (o_go || o_close) moving_r <= 1'b1;
+      else if (i_at || i_closed) moving_r <= 1'b0;
+      if (o_open) went_r <= 1'b0;
+      else if (o_go) went_r <= 1'b1;
+      if (o_go) last_target_r <= o_target;
+    end
+  end
+
+  a_stream_only_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |-> stage_r);
+
+  a_open_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |-> !moving_r && $past(!open_r));
+
+  a_go_in_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> open_r && !moving_r && !o_open);
+
+  a_close_in_rotation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seg_write |-> stage_r && kind_r == POS_BODY && !cut_r && 32'(inst_r) < NUM_INST);
+    o_close |-> open_r && !moving_r && !o_open && !o_go);
+
+  a_go_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> 32'(o_target) < NUM_INST);
+
+  a_targets_ascend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_go && went_r |-> o_target > last_target_r);
+
+  a_at_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_at |-> state_r == WALK_ROTATE);
+
+  a_closed_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_closed |-> state_r == WALK_CLOSE);
+
+  a_no_read_while_moving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    moving_r && !i_at && !i_closed |-> !o_req_valid);
+
+  a_done_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !open_r);
+
+  a_record_applies_spares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> (spare_enables(
+      o_word
+  ) & ~SPARE_ALLOWED[o_target]) == '0);
 
   a_header_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

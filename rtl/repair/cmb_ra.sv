@@ -351,6 +351,35 @@ module cmb_ra
   a_search_only_sealed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) search_busy |-> busy_r)
   else $error("cmb_ra: search outside the sealed window");
+
+  // A spare that the analysis enables never shares its address with another
+  // enabled spare of its kind. Pairs of seeded spares are the host's choice.
+  logic [MAX_SPARE_ROWS-1:0][KEY_W-1:0] word_key;
+  logic                                 twin_spare;
+
+  always_comb begin
+    twin_spare = 1'b0;
+    for (int unsigned j = 0; j < MAX_SPARE_ROWS; j++) begin
+      word_key[j] = row_key(word_r.rows[j].addr[ROW_ADDR_W-1-:BANK_W_MAX],
+                            word_r.rows[j].addr[ROW_W_MAX-1:0]);
+    end
+    for (int unsigned j = 0; j < MAX_SPARE_ROWS; j++) begin
+      for (int unsigned k = 0; k < j; k++) begin
+        if (word_r.rows[j].en && word_r.rows[k].en && !(seed_r.rows[j].en && seed_r.rows[k].en) &&
+            (word_key[j] == word_key[k])) begin
+          twin_spare = 1'b1;
+        end
+      end
+    end
+    if (word_r.cols[0].en && word_r.cols[1].en && !(seed_r.cols[0].en && seed_r.cols[1].en) &&
+        (word_r.cols[0].bit_idx == word_r.cols[1].bit_idx)) begin
+      twin_spare = 1'b1;
+    end
+  end
+
+  a_no_twin_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> !twin_spare)
+  else $error("cmb_ra: two spares of one kind enabled on one address");
 `endif
 
 endmodule

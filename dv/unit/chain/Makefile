@@ -1,0 +1,43 @@
+# Unit tests of the repair chain: controller, command tree and segments
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/chain
+VERILATOR ?= verilator
+JOBS      ?= 1
+# Testbench style (initialized variables, blocking counters) is waived here;
+# the RTL is linted on its own with full -Wall.
+VFLAGS    := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT \
+             -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL \
+             -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+PRIM      := $(ROOT)/rtl/prim/cmb_keep_reg.sv
+REPAIR    := $(ROOT)/rtl/repair
+CHAIN_SRC := $(REPAIR)/cmb_repair_seg.sv $(REPAIR)/cmb_chain_tree.sv $(REPAIR)/cmb_chain_ctrl.sv
+
+# sim(testbench, build, sources)
+define sim
+$(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
+	@mkdir -p $(BUILD_DIR)
+	$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/$(1)_$(2) \
+	  $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(PRIM) $(3) $(1).sv \
+	  > $(BUILD_DIR)/$(1)_$(2).verilate.log 2>&1 || (cat $(BUILD_DIR)/$(1)_$(2).verilate.log; echo "BUILD FAILED"; exit 1)
+
+$(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
+	@$$< +verilator+quiet > $$@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ || echo "0 passed, 1 failed" >> $$@
+	@grep -E '^(FAIL|FIGURES)' $$@ | sed 's/^/$(1) $(2): /' || true
+	@echo "$(1) $(2): $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ | tail -n 1)"
+
+RUNS += $(BUILD_DIR)/$(1)_$(2).log
+endef
+
+$(eval $(call sim,tb_chain,default,$(CHAIN_SRC)))
+$(eval $(call sim,tb_chain,max,$(CHAIN_SRC)))
+$(eval $(call sim,tb_chain,pnr,$(CHAIN_SRC)))
+
+.PHONY: test
+.SECONDARY:
+.DEFAULT_GOAL := test
+
+# A run whose binary stops early has no summary line and counts as one failure.
+test: $(RUNS)
+	@cat $^ | awk '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
