@@ -123,6 +123,8 @@ module cmb_sequencer
 
   // EXECUTE DECISION
   logic                        step;
+  logic                        no_instance;
+  logic                        abort;
   logic                        busy_abort;
   logic                        engine_free;
   logic                        take;
@@ -133,13 +135,19 @@ module cmb_sequencer
   logic                        group_accept;
   logic                        drain_done;
   logic                        drain_ok;
+  logic                        retest_due;
   logic                        to_retest;
   logic      [ ADDR_W_MAX-1:0] elem_len_m1;
 
-  assign step        = !i_hold;
-  assign busy_abort  = i_abort && (state_r != ST_IDLE);
+  assign step = !i_hold;
+  assign no_instance = rom_run_r ? i_rom_sel_empty : i_grp_empty;
+  // A run with an empty selection always ends with error 6 alone. An ABORT in its
+  // start or drain cycles is accepted and changes nothing, so RA_STATUS.valid stays set.
+  assign abort = i_abort && !((state_r == ST_START) && no_instance)
+              && !((state_r == ST_DRAIN) && (err_code_r == ERR_NO_INSTANCE));
+  assign busy_abort = abort && (state_r != ST_IDLE);
   assign engine_free = (!elem_active || elem_last) && (!pause_active_r || pause_left_r == '0);
-  assign take        = (state_r == ST_RUN) && step && !i_abort && dec_valid && engine_free;
+  assign take = (state_r == ST_RUN) && step && !abort && dec_valid && engine_free;
 
   // The budget wins over every other error, because the instruction is never executed.
   always_comb begin
@@ -160,11 +168,13 @@ module cmb_sequencer
   assign exec = take && (take_err == ERR_NONE);
   assign finish_program = exec && (dec_opcode == OPC_END) && dec_final;
   assign redirect = exec && (dec_opcode == OPC_BG_END || dec_opcode == OPC_REP_END) && loop_more;
-  assign group_accept = (state_r == ST_GROUP) && step && !i_abort && i_grp_valid;
+  assign group_accept = (state_r == ST_GROUP) && step && !abort && i_grp_valid;
   // The drain also waits for fail capture, so no record outlives its run.
   assign drain_ok = (drain_left_r == '0) && (step || aborted_r) && i_capture_idle;
   assign drain_done = (state_r == ST_DRAIN) && drain_ok;
-  assign to_retest = drain_done && final_r && retest_r && !aborted_r && (err_code_r == ERR_NONE);
+  // An ABORT in the cycle in which the test pass ends still ends the run.
+  assign retest_due = drain_done && final_r && retest_r && !aborted_r && (err_code_r == ERR_NONE);
+  assign to_retest = retest_due && !abort;
 
   // Each view of the decoded word reads only its own fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -216,12 +226,12 @@ module cmb_sequencer
         end
 
         ST_START: begin
-          if (i_abort) begin
+          if (abort) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
             aborted_r    <= 1'b1;
-          end else if (rom_run_r && step && i_rom_sel_empty) begin
+          end else if (step && no_instance) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
@@ -230,18 +240,13 @@ module cmb_sequencer
             state_r     <= ST_ROM;
             rom_left_r  <= i_rom_len;
             rom_first_r <= 1'b1;
-          end else if (step && i_grp_empty) begin
-            state_r      <= ST_DRAIN;
-            drain_left_r <= DRAIN_W'(DRAIN);
-            final_r      <= 1'b1;
-            err_code_r   <= ERR_NO_INSTANCE;
           end else if (step) begin
             state_r <= ST_GROUP;
           end
         end
 
         ST_GROUP: begin
-          if (i_abort) begin
+          if (abort) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
@@ -253,7 +258,7 @@ module cmb_sequencer
         end
 
         ST_ROM: begin
-          if (i_abort) begin
+          if (abort) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
@@ -270,7 +275,7 @@ module cmb_sequencer
         end
 
         ST_RETEST: begin
-          if (i_abort) begin
+          if (abort) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= '0;
             final_r      <= 1'b1;
@@ -286,7 +291,7 @@ module cmb_sequencer
         end
 
         ST_RUN: begin
-          if (i_abort) begin
+          if (abort) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
@@ -308,16 +313,19 @@ module cmb_sequencer
             state_r    <= ST_RETEST;
             final_r    <= 1'b0;
             pass_end_r <= 1'b1;
+          end else if (retest_due) begin
+            drain_left_r <= '0;
+            aborted_r    <= 1'b1;
+            retest_r     <= 1'b0;
           end else if (drain_done && final_r) begin
             state_r <= ST_IDLE;
-          end else if (i_abort) begin
-            // Abort during a group change ends the run after the drain already under way.
-            final_r   <= 1'b1;
-            aborted_r <= 1'b1;
-          end else if (drain_done) begin
+          end else if (drain_done && !abort) begin
             state_r <= ST_GROUP;
-          end else if (step && drain_left_r != '0) begin
-            drain_left_r <= drain_left_r - 1'b1;
+          end else begin
+            // Abort during a group change ends the run after the drain already under way.
+            final_r      <= final_r || abort;
+            aborted_r    <= aborted_r || abort;
+            drain_left_r <= drain_left_r - DRAIN_W'(step && drain_left_r != '0);
           end
         end
 
@@ -369,7 +377,7 @@ module cmb_sequencer
     if (!i_rst_n) begin
       pause_active_r <= 1'b0;
       pause_left_r   <= '0;
-    end else if (state_r != ST_RUN || i_abort) begin
+    end else if (state_r != ST_RUN || abort) begin
       pause_active_r <= 1'b0;
     end else if (exec && dec_opcode == OPC_PAUSE) begin
       pause_active_r <= 1'b1;
@@ -388,11 +396,11 @@ module cmb_sequencer
 
   always_comb begin
     slot_nxt = SLOT_IDLE;
-    if (state_r == ST_START && step && !i_abort) begin
+    if (state_r == ST_START && step && !abort) begin
       slot_nxt.clear = 1'b1;
-    end else if (state_r == ST_RUN && step && !i_abort && elem_active) begin
+    end else if (state_r == ST_RUN && step && !abort && elem_active) begin
       slot_nxt = elem_slot;
-    end else if (state_r == ST_ROM && step && !i_abort) begin
+    end else if (state_r == ST_ROM && step && !abort) begin
       slot_nxt.kind    = OP_READ_NCMP;
       slot_nxt.first   = rom_first_r;
       slot_nxt.advance = 1'b1;
@@ -413,7 +421,7 @@ module cmb_sequencer
       .i_rst_n        (i_rst_n),
       .i_src          (i_mode.src),
       .i_alg          (i_mode.alg),
-      .i_run          (state_r == ST_RUN && !i_abort),
+      .i_run          (state_r == ST_RUN && !abort),
       .i_step         (step),
       .i_restart      (group_accept),
       .i_redirect     (redirect),
@@ -479,8 +487,8 @@ module cmb_sequencer
   assign o_retest_pass = retest_pass_r;
   assign o_grp_end     = drain_done;
   assign o_rom_run     = o_busy && rom_run_r;
-  assign o_done_pulse  = drain_done && final_r && !to_retest;
-  assign o_grp_next    = drain_done && !final_r && !i_abort;
+  assign o_done_pulse  = drain_done && final_r && !retest_due;
+  assign o_grp_next    = drain_done && !final_r && !abort;
   assign o_err_code    = err_code_r;
   assign o_aborted     = aborted_r;
   assign o_pc          = pc_r;
@@ -539,6 +547,11 @@ module cmb_sequencer
   a_no_ucode_write_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ucode_we |-> !o_busy)
   else $error("microcode written while busy");
+
+  a_no_instance_not_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_pulse && o_err_code == ERR_NO_INSTANCE |-> !o_aborted)
+  else $error("run ended with error 6 and aborted");
 `endif
 
 endmodule

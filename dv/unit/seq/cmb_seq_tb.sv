@@ -961,6 +961,54 @@ module cmb_seq_tb;
     run_and_check("err_no_instance", SRC_UCODE);
     sel_empty = 0;
 
+    // ABORT IN ERROR ENDINGS
+    // An ABORT in any cycle of a run with an empty selection changes nothing.
+    begin_case("no_instance_abort_ignored");
+    begin
+      int unsigned clean_cycles;
+      sel_empty = 1;
+      mode.src  = SRC_UCODE;
+      do_run();
+      clean_cycles = run_cycles;
+      for (int unsigned at = 1; at <= clean_cycles; at++) begin
+        abort_at = at;
+        do_run();
+        check(run_err == ERR_NO_INSTANCE && !run_aborted, $sformatf(
+              "abort at %0d: error %0d, aborted %0d", at, run_err, run_aborted));
+        check(run_cycles == clean_cycles, $sformatf(
+              "abort at %0d: %0d cycles, %0d without", at, run_cycles, clean_cycles));
+      end
+      abort_at  = 0;
+      sel_empty = 0;
+    end
+    end_case();
+
+    // After errors 1 to 5 an ABORT in the drain sets aborted, keeps the code and
+    // leaves done where it was. In the cycle in which done rises it does nothing.
+    clear_prog();
+    prog[0] = el(0, 0, 0, 0, "w0");
+    prog[1] = {4'h9, 44'd0};
+    load_prog();
+    set_groups(1, 4, 2);
+    begin_case("error_drain_abort");
+    begin
+      int unsigned clean_cycles;
+      mode.src = SRC_UCODE;
+      do_run();
+      clean_cycles = run_cycles;
+      check(run_err == ERR_ILLEGAL_OPCODE && !run_aborted, "reference run");
+      for (int unsigned at = clean_cycles - DRAIN; at <= clean_cycles; at++) begin
+        abort_at = at;
+        do_run();
+        check(run_err == ERR_ILLEGAL_OPCODE && run_aborted == (at != clean_cycles), $sformatf(
+              "abort at %0d: error %0d, aborted %0d", at, run_err, run_aborted));
+        check(run_cycles == clean_cycles, $sformatf(
+              "abort at %0d: %0d cycles, %0d without", at, run_cycles, clean_cycles));
+      end
+      abort_at = 0;
+    end
+    end_case();
+
     // PER-GROUP STATE
     // One group of this program takes 1 + 2 * 1001 + 1 steps.
     clear_prog();
