@@ -6,7 +6,8 @@ SBY       ?= sby
 VERILATOR ?= verilator
 export TMPDIR := /tmp
 
-PROOFS := fifo regfile fuse_port bridge collector
+# Longest first, so that the two jobs finish together
+PROOFS := seq fuse_walk chain bridge collector fabric hold hold_tree fifo regfile fuse_port
 
 # RTL of each wrapper, in compile order
 RTL_fifo      := rtl/prim/cmb_fifo.sv
@@ -16,6 +17,24 @@ RTL_bridge    := rtl/pkg/cmb_pkg.sv rtl/prim/cmb_sync.sv rtl/prim/cmb_rst_sync.s
                  rtl/core/cmb_bridge_tck.sv rtl/core/cmb_bridge_core.sv
 RTL_collector := rtl/pkg/cmb_pkg.sv formal/cmb_cfg_pkg.sv rtl/prim/cmb_fifo.sv \
                  rtl/diag/cmb_fail_log.sv rtl/diag/cmb_collector.sv
+RTL_fabric    := rtl/pkg/cmb_pkg.sv formal/cfg_nine/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
+                 rtl/core/cmb_fabric.sv
+RTL_hold      := rtl/pkg/cmb_pkg.sv formal/cfg_two/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
+                 rtl/prim/cmb_fifo.sv rtl/core/cmb_fabric.sv rtl/wrap/cmb_wrap_fifo.sv
+RTL_hold_tree := $(subst cfg_two,cfg_nine,$(RTL_hold))
+RTL_fuse_walk := rtl/pkg/cmb_pkg.sv rtl/cfg/default/cmb_cfg_pkg.sv rtl/repair/cmb_fuse_pkg.sv \
+                 rtl/repair/cmb_fuse_port.sv rtl/repair/cmb_fuse_walk.sv
+RTL_chain     := rtl/pkg/cmb_pkg.sv formal/cfg_chain/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
+                 rtl/repair/cmb_repair_ctrl.sv rtl/repair/cmb_chain_ctrl.sv \
+                 rtl/repair/cmb_chain_tree.sv rtl/repair/cmb_repair_seg.sv
+# The sequencer bench runs programs from the real microcode store. The proof
+# replaces the store with formal/cmb_ram_sp_any.sv, whose reads return any word.
+RTL_seq       := rtl/pkg/cmb_pkg.sv rtl/cfg/default/cmb_cfg_pkg.sv rtl/prim/cmb_ram_sp.sv \
+                 rtl/core/cmb_alg_rom.sv rtl/core/cmb_seq_fetch.sv rtl/core/cmb_seq_loop.sv \
+                 rtl/core/cmb_seq_elem.sv rtl/core/cmb_sequencer.sv
+
+# Wrapper of each proof whose name differs from it
+FV_hold_tree := hold
 
 # Bench options. The bridge bench repeats its reset window, in which both
 # clocks run, so that the ghost watches a new command after each one.
@@ -60,8 +79,9 @@ $(addprefix prove-,$(PROOFS)): prove-%:
 # BENCHES
 $(addprefix sim-,$(PROOFS)): sim-%:
 	@mkdir -p $(BUILD_DIR)/sim_$*
-	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$*_fv -Mdir $(BUILD_DIR)/sim_$* \
-	  $(RTL_$*) formal/cmb_$*_fv.sv formal/cmb_fv_bench.sv -o sim > $(BUILD_DIR)/sim_$*.build.log 2>&1 \
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$(or $(FV_$*),$*)_fv -Mdir $(BUILD_DIR)/sim_$* \
+	  $(RTL_$*) formal/cmb_$(or $(FV_$*),$*)_fv.sv formal/cmb_fv_bench.sv -o sim \
+	  > $(BUILD_DIR)/sim_$*.build.log 2>&1 \
 	  && $(BUILD_DIR)/sim_$*/sim +name=$@ +verilator+seed+1 $(ARGS_$*) > $(BUILD_DIR)/$@.log 2>&1; \
 	  if grep -qx "PASS $@" $(BUILD_DIR)/$@.log; then echo "PASS $@" > $(BUILD_DIR)/$@.result; \
 	  else echo "FAIL $@ ($(BUILD_DIR)/$@.log)" > $(BUILD_DIR)/$@.result; fi

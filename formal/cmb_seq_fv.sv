@@ -1,0 +1,384 @@
+// Proof wrapper of the sequencer's step budget and error endings: no run outlives its budget or error.
+module cmb_seq_fv
+  import cmb_pkg::*;
+#(
+    parameter int unsigned STIM_W = 64
+) (
+    input  logic              i_clk,
+    input  logic [STIM_W-1:0] i_stim,
+    output logic [       3:0] o_events
+);
+
+  localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
+  localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
+  localparam int unsigned DRAIN = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT + 1;
+  localparam int unsigned BUDGET_FREE_W = 3;  // step budgets 0 to 7
+  localparam int unsigned COUNT_W = 5;  // holds the budget plus one, and the drain plus one
+  localparam int unsigned FETCH_GAP = 2;  // idle slots between two instructions, as specified
+
+  // FREE INPUTS
+  // Bits are combined only to bias the random bench toward rare resets and
+  // aborts and toward runs that end. Every input sequence stays reachable for
+  // the proof. The program, the budget, group lengths and the ROM length are
+  // small, and so are the counts of loops, pauses and hammer writes below.
+  logic                          rst_n;
+  logic                          start_pick;
+  logic                          abort_pick;
+  logic                          hold;
+  logic                          capture_idle;
+  mode_reg_t                     mode_in;
+  logic      [BUDGET_FREE_W-1:0] budget_in;
+  logic                          grp_valid;
+  logic      [     NUM_INST-1:0] grp_mask;
+  logic      [              1:0] grp_depth_in;
+  logic      [              1:0] grp_aw_in;
+  logic                          grp_last;
+  logic                          grp_empty_in;
+  logic                          retest_en;
+  logic                          retest_go;
+  logic                          rom_sel_empty_in;
+  logic      [              1:0] rom_len_in;
+  logic                          ucode_pick;
+
+  assign rst_n            = |i_stim[7:0];
+  assign start_pick       = i_stim[8];
+  assign abort_pick       = &i_stim[15:9];
+  assign hold             = &i_stim[18:16];
+  assign capture_idle     = |i_stim[20:19];
+  assign budget_in        = i_stim[23:21];
+  assign grp_valid        = i_stim[24];
+  assign grp_mask         = NUM_INST'(i_stim[26:25]) | NUM_INST'(1);
+  assign grp_depth_in     = i_stim[28:27];
+  assign grp_aw_in        = i_stim[30:29];
+  assign grp_last         = i_stim[31] | i_stim[32];
+  assign grp_empty_in     = &i_stim[35:33];
+  assign retest_en        = i_stim[36];
+  assign retest_go        = i_stim[37];
+  assign rom_sel_empty_in = &i_stim[40:38];
+  assign rom_len_in       = i_stim[42:41];
+  assign ucode_pick       = i_stim[43];
+
+  always_comb begin
+    mode_in        = '0;
+    mode_in.src    = prog_src_e'(i_stim[45:44] & {1'b1, !i_stim[46]});
+    mode_in.alg    = builtin_alg_e'(i_stim[48:47]);
+    mode_in.retest = i_stim[49];
+  end
+
+  // REGISTER FILE SIDE
+  // START only while idle, ABORT only while busy, and MODE, STEP_BUDGET, the
+  // selections and the ROM length held during a run, as the register file and
+  // the scheduler keep them. Microcode is written only while idle.
+  logic                    busy;
+  logic                    start;
+  logic                    abort;
+  mode_reg_t               mode_r;
+  logic      [ STEP_W-1:0] budget_r;
+  logic                    grp_empty_r;
+  logic                    rom_sel_empty_r;
+  logic      [DEPTH_W-1:0] rom_len_r;
+  logic                    ucode_we;
+  logic      [   PC_W-1:0] ucode_addr;
+  logic      [INSTR_W-1:0] ucode_wdata;
+
+  assign start = start_pick && !busy;
+  assign abort = abort_pick && busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      mode_r          <= '0;
+      budget_r        <= '0;
+      grp_empty_r     <= 1'b0;
+      rom_sel_empty_r <= 1'b0;
+      rom_len_r       <= '0;
+    end else if (!busy && !start) begin
+      mode_r          <= mode_in;
+      budget_r        <= STEP_W'(budget_in);
+      grp_empty_r     <= grp_empty_in;
+      rom_sel_empty_r <= rom_sel_empty_in;
+      rom_len_r       <= DEPTH_W'(rom_len_in);
+    end
+  end
+
+  // Programs are loaded in the bench only. The proof's store returns any word.
+  assign ucode_we    = ucode_pick && !busy && !start;
+  assign ucode_addr  = i_stim[55:50];
+  assign ucode_wdata = small_instr({i_stim[63:60] & {!i_stim[59], 3'b111}, i_stim[43:0]});
+
+  // Loop, pause and hammer counts cut to the low bits
+  function automatic logic [INSTR_W-1:0] small_instr(input logic [INSTR_W-1:0] word);
+    logic [INSTR_W-1:0] cut;
+    cut = word;
+    unique case (opcode_e'(word[INSTR_W-1-:OPCODE_W]))
+      OPC_ELEMENT:   cut[32:26] = '0;
+      OPC_BG_BEGIN:  cut[35:29] = '0;
+      OPC_REP_BEGIN: cut[43:30] = '0;
+      OPC_PAUSE:     cut[31:2] = '0;
+      default:       ;
+    endcase
+    return cut;
+  endfunction
+
+  // DUT
+  // The retest hand-over, the ROM and the scheduler are free inputs, with a
+  // group of at least one member and lengths of 0 to 3.
+  slot_t                  slot;
+  logic                   done_pulse;
+  err_code_e              err_code;
+  logic                   aborted;
+  logic      [STEP_W-1:0] steps;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cmb_sequencer u_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_start        (start),
+      .i_abort        (abort),
+      .i_mode         (mode_r),
+      .i_retest_en    (retest_en),
+      .i_step_budget  (budget_r),
+      .i_ucode_we     (ucode_we),
+      .i_ucode_addr   (ucode_addr),
+      .i_ucode_wdata  (ucode_wdata),
+      .i_grp_valid    (grp_valid),
+      .i_grp_mask     (grp_mask),
+      .i_grp_depth_max(DEPTH_W'(grp_depth_in)),
+      .i_grp_aw_max   (AW_W'(grp_aw_in)),
+      .i_grp_last     (grp_last),
+      .i_grp_empty    (grp_empty_r),
+      .o_grp_next     (),
+      .o_run_active   (),
+      .o_run_start    (),
+      .o_rewind       (),
+      .i_capture_idle (capture_idle),
+      .o_pass_start   (),
+      .o_pass_end     (),
+      .i_retest_go    (retest_go),
+      .o_retest_pass  (),
+      .o_grp_end      (),
+      .i_rom_sel_empty(rom_sel_empty_r),
+      .i_rom_len      (rom_len_r),
+      .o_rom_run      (),
+      .o_slot         (slot),
+      .i_hold         (hold),
+      .o_busy         (busy),
+      .o_done_pulse   (done_pulse),
+      .o_err_code     (err_code),
+      .o_aborted      (aborted),
+      .o_pc           (),
+      .o_stack_depth  (),
+      .o_steps        (steps)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+`ifdef FORMAL
+  // Small counts, as the bench loads them. The word of the store is cut, not
+  // the read register, because a constraint on an input keeps PDR fast.
+  always_comb begin
+    assume (u_seq.u_fetch.u_ucode.any_word == small_instr(u_seq.u_fetch.u_ucode.any_word));
+  end
+`endif
+
+  // DESIGN SIGNALS
+  // The instruction offered for execution, and whether it is taken, executed
+  // or refused with an error, are read from the sequencer's decode stage.
+  logic                    take;
+  logic                    exec;
+  logic                    group_start;
+  logic                    engine_free;
+  logic                    running;
+  err_code_e               take_err;
+  logic                    pc_err;
+  logic      [INSTR_W-1:0] instr;
+
+  assign take        = u_seq.take;
+  assign exec        = u_seq.exec;
+  assign group_start = u_seq.group_accept;
+  assign engine_free = u_seq.engine_free;
+  assign running     = u_seq.u_fetch.i_run;  // executing a group, no abort
+  assign take_err    = u_seq.take_err;
+  assign pc_err      = u_seq.dec_pc_err;
+  assign instr       = u_seq.dec_instr;
+
+  // GHOST
+  // Illegal words as the opcode table defines them, instructions executed in
+  // the group, the error of the run once one is taken, whether the run has
+  // an empty selection, the counted cycles of its drain (not held, fail
+  // capture idle), and the cycles since the last instruction in which the
+  // run issued nothing although no element or pause was left.
+  logic                    illegal;
+  logic      [COUNT_W-1:0] group_exec_r;
+  logic                    at_budget;
+  logic                    error_taken;
+  logic                    error_drain_r;
+  logic                    error_issue_r;  // a slot may still leave in the first drain cycle
+  err_code_e               error_code_r;
+  logic                    empty_run_r;
+  logic      [COUNT_W-1:0] drain_count_r;
+  logic      [        1:0] wait_count_r;
+  logic                    waiting;
+
+  always_comb begin
+    elem_instr_t as_elem;
+    bg_instr_t   as_bg;
+    as_elem = elem_instr_t'(instr);
+    as_bg = bg_instr_t'(instr);
+    illegal = (instr[INSTR_W-1-:OPCODE_W] >= 4'h7)
+           || ((instr[INSTR_W-1-:OPCODE_W] == 4'h1) && (as_elem.mode == AM_RESERVED))
+           || ((instr[INSTR_W-1-:OPCODE_W] == 4'h2) && (as_bg.pat_mask == '0));
+  end
+
+  assign at_budget   = (STEP_W'(group_exec_r) == budget_r);
+  assign error_taken = take && !abort && (take_err != ERR_NONE);
+  assign waiting     = running && !hold && !abort && engine_free && !take;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      group_exec_r  <= '0;
+      error_drain_r <= 1'b0;
+      error_issue_r <= 1'b0;
+      error_code_r  <= ERR_NONE;
+      empty_run_r   <= 1'b0;
+      drain_count_r <= '0;
+      wait_count_r  <= '0;
+    end else begin
+      if (start || group_start) begin
+        group_exec_r <= '0;
+      end else if (exec && (group_exec_r != '1)) begin
+        group_exec_r <= group_exec_r + 1'b1;
+      end
+
+      if (start) begin
+        empty_run_r <= (mode_r.src == SRC_ROM_TEST) ? rom_sel_empty_r : grp_empty_r;
+      end
+
+      error_issue_r <= error_taken;
+      if (start || done_pulse) begin
+        error_drain_r <= 1'b0;
+        drain_count_r <= '0;
+      end else if (error_taken) begin
+        error_drain_r <= 1'b1;
+        error_code_r  <= take_err;
+      end else if (error_drain_r && !hold && capture_idle && (drain_count_r != '1)) begin
+        drain_count_r <= drain_count_r + 1'b1;
+      end
+
+      if (!running || take || abort) begin
+        wait_count_r <= '0;
+      end else if (waiting && (wait_count_r != '1)) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+    end
+  end
+
+  // DESIGN STATE
+  // The budget proof needs the relation between the executed count and the
+  // sequencer's own budget registers, which holds through every run.
+  logic budget_ok;
+
+  assign budget_ok = (u_seq.budget_m1_r == budget_r - 1'b1)
+                  && (u_seq.group_steps_r == STEP_W'(group_exec_r))
+                  && (u_seq.at_budget_r == (u_seq.group_steps_r == budget_r));
+
+  // Activity seen by the bench
+  assign o_events = {
+    done_pulse && (err_code == ERR_ILLEGAL_OPCODE),
+    done_pulse && (err_code == ERR_STEP_BUDGET),
+    done_pulse && empty_run_r,
+    done_pulse && aborted
+  };
+
+  // PROPERTIES, PROOF FORM
+  // Immediate assertions and single-expression properties for SymbiYosys.
+  a_within_budget_f :
+  assert property (@(posedge i_clk) !rst_n || !busy || (STEP_W'(group_exec_r) <= budget_r));
+
+  a_budget_error_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !take || abort || !at_budget || (take_err == ERR_STEP_BUDGET));
+
+  a_illegal_error_f :
+  assert property (@(posedge i_clk) !rst_n || !take || abort || at_budget || pc_err || !illegal
+    || (take_err == ERR_ILLEGAL_OPCODE));
+
+  a_illegal_not_run_f :
+  assert property (@(posedge i_clk) !rst_n || !exec || !illegal);
+
+  a_error_ends_issue_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !error_drain_r || error_issue_r || (slot.kind == OP_IDLE));
+
+  a_error_kept_f :
+  assert property (@(posedge i_clk) !rst_n || !error_drain_r || !busy
+    || (!take && (aborted || (err_code == error_code_r))));
+
+  a_error_reported_f :
+  assert property (@(posedge i_clk) !rst_n || !done_pulse || !error_drain_r
+    || (err_code == error_code_r));
+
+  a_drain_bound_f :
+  assert property (@(posedge i_clk) !rst_n || !error_drain_r || (32'(drain_count_r) <= DRAIN + 1));
+
+  a_fetch_gap_f :
+  assert property (@(posedge i_clk) !rst_n || (32'(wait_count_r) <= FETCH_GAP));
+
+  a_no_instance_f :
+  assert property (@(posedge i_clk) !rst_n || !done_pulse
+    || ((err_code == ERR_NO_INSTANCE) == empty_run_r) && (!empty_run_r || !aborted));
+
+  a_budget_state_f :
+  assert property (@(posedge i_clk) !rst_n || !busy || budget_ok);
+
+`ifdef FORMAL
+  // Reset in the first step, as the bench does
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+
+  always_comb begin
+    if (init_r) assume (!rst_n);
+  end
+`else
+  // PROPERTIES, SIMULATION FORM
+  a_within_budget :
+  assert property (@(posedge i_clk) disable iff (!rst_n) busy |-> STEP_W'(group_exec_r) <= budget_r);
+
+  a_budget_error :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    take && !abort && at_budget |-> take_err == ERR_STEP_BUDGET);
+
+  a_illegal_error :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    take && !abort && !at_budget && !pc_err && illegal |-> take_err == ERR_ILLEGAL_OPCODE);
+
+  a_illegal_not_run :
+  assert property (@(posedge i_clk) disable iff (!rst_n) exec |-> !illegal);
+
+  a_error_ends_issue :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    error_drain_r && !error_issue_r |-> slot.kind == OP_IDLE);
+
+  a_error_kept :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    error_drain_r && busy |-> !take && (aborted || err_code == error_code_r));
+
+  a_error_reported :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    done_pulse && error_drain_r |-> err_code == error_code_r);
+
+  a_drain_bound :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    error_drain_r |-> 32'(drain_count_r) <= DRAIN + 1);
+
+  a_fetch_gap :
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(wait_count_r) <= FETCH_GAP);
+
+  a_budget_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) busy |-> budget_ok);
+
+  a_no_instance :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    done_pulse |-> (err_code == ERR_NO_INSTANCE) == empty_run_r && !(empty_run_r && aborted));
+`endif
+
+endmodule
