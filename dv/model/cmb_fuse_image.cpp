@@ -110,7 +110,7 @@ std::vector<uint32_t> segment_data(const std::vector<Record>& records) {
   std::vector<uint32_t> words;
   words.push_back((kHeaderTag << 16) | length);
   for (const Record& record : records) {
-    words.push_back(record.inst & 0x1F);
+    words.push_back(record.inst);
     for (const uint32_t word : repair_words(record.repair)) words.push_back(word);
   }
   words.push_back(crc32c_words(words));
@@ -140,6 +140,27 @@ void Image::append_interrupted(const std::vector<Record>& records, uint32_t word
 }
 
 // LOAD MODEL
+
+RepairWord chain_word(const RepairWord& word, const InstSpares& spares) {
+  RepairWord kept;
+  for (uint32_t k = 0; k < spares.rows && k < 4; ++k) {
+    kept.rows[k].en = word.rows[k].en;
+    kept.rows[k].addr = word.rows[k].addr & 0x3FFFF;
+  }
+  for (uint32_t k = 0; k < spares.cols && k < 2; ++k) {
+    kept.cols[k].en = word.cols[k].en;
+    kept.cols[k].bit = word.cols[k].bit & 0xFF;
+  }
+  return kept;
+}
+
+uint32_t segment_bits(const InstSpares& spares) { return 19 * spares.rows + 9 * spares.cols; }
+
+uint32_t chain_length(const std::vector<InstSpares>& spares) {
+  uint32_t length = 0;
+  for (const InstSpares& item : spares) length += segment_bits(item);
+  return length;
+}
 
 uint32_t LoadResult::fuse_image_reg() const {
   return (end & 0x1FF) | (sat8(segments) << 16) | (sat8(records) << 24);
@@ -222,7 +243,9 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
       continue;
     }
 
-    // Committed segment
+    // Committed segment. Its rotation may start before a later check fails, so
+    // it counts towards the cycle bound from here on.
+    ++result.streamed;
     const Decoded commit_word = decode(raw[commit]);
     if (!commit_word.ok() || commit_word.data != kCommit)
       return corrupt("bad commit word at %u", commit);
@@ -238,10 +261,12 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
     std::vector<Record> segment;
     for (uint32_t m = 0; m < (length - 3) / 4; ++m) {
       Record record;
-      record.inst = data[1 + 4 * m] & 0x1F;
+      record.inst = data[1 + 4 * m];
       record.repair = repair_from_words(data[2 + 4 * m], data[3 + 4 * m], data[4 + 4 * m]);
       if (record.inst >= spares.size())
         return corrupt("record instance past the build in segment %u", p);
+      if (!segment.empty() && record.inst <= segment.back().inst)
+        return corrupt("records out of instance order in segment %u", p);
       if (!record_legal(record, spares))
         return corrupt("record enables a missing spare in segment %u", p);
       segment.push_back(record);
@@ -260,7 +285,8 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
 
   result.image = LoadResult::Class::kGood;
   result.records = static_cast<uint32_t>(records.size());
-  for (const Record& record : records) result.applied[record.inst] = record.repair;
+  for (const Record& record : records)
+    result.applied[record.inst] = chain_word(record.repair, spares[record.inst]);
   return result;
 }
 
@@ -270,6 +296,25 @@ std::vector<RepairWord> merge(const std::vector<std::vector<Record>>& segments, 
     for (const Record& record : segment) applied.at(record.inst) = record.repair;
   }
   return applied;
+}
+
+std::vector<RepairWord> merge(const std::vector<std::vector<Record>>& segments,
+                              const std::vector<InstSpares>& spares) {
+  std::vector<RepairWord> applied = merge(segments, spares.size());
+  for (size_t i = 0; i < spares.size(); ++i) applied[i] = chain_word(applied[i], spares[i]);
+  return applied;
+}
+
+// CYCLE BOUNDS
+
+uint64_t attempt_cycles(uint32_t sense, uint32_t streamed, uint32_t chain_len) {
+  const uint64_t strobe = sense == 0 ? 1 : sense;
+  return uint64_t(kWords) * (strobe + 3) + 4 + uint64_t(streamed) * (chain_len + 16);
+}
+
+uint64_t load_cycles(const LoadResult& result, uint32_t sense, uint32_t retry, uint32_t chain_len) {
+  const uint64_t attempts = result.corrupt() ? (retry & 0xF) + 1 : 1;
+  return attempts * attempt_cycles(sense, result.streamed, chain_len);
 }
 
 std::string hex_word(uint64_t raw) {

@@ -47,7 +47,7 @@ uint32_t crc32c_words(const std::vector<uint32_t>& words);  // bits 7:0 of each 
 
 // IMAGE
 struct Record {
-  uint32_t inst = 0;
+  uint32_t inst = 0;  // record word 0, all 32 bits
   RepairWord repair;
 };
 
@@ -73,6 +73,13 @@ struct InstSpares {
   uint32_t cols = 0;
 };
 
+// The word as the chain passes it on: fields of spares the instance lacks are 0
+RepairWord chain_word(const RepairWord& word, const InstSpares& spares);
+
+// Chain bits of one instance and of the build
+uint32_t segment_bits(const InstSpares& spares);
+uint32_t chain_length(const std::vector<InstSpares>& spares);
+
 struct LoadResult {
   enum class Class { kBlank, kGood, kCorrupt };
   Class image = Class::kBlank;
@@ -81,6 +88,7 @@ struct LoadResult {
   uint32_t end = 0;                 // first blank header position or 256, valid unless corrupt
   uint32_t segments = 0;            // good segments
   uint32_t records = 0;             // records of good segments
+  uint32_t streamed = 0;            // segments whose rotation starts, checks passed or not
   std::vector<RepairWord> applied;  // per instance, the last record wins
   std::string reason;               // first failed check of a corrupt image
 
@@ -90,8 +98,18 @@ struct LoadResult {
 
 LoadResult load(const Array& raw, const std::vector<InstSpares>& spares);
 
-// Instance order merge of the records of a list of segments, last record wins
+// Instance order merge of the records of a list of segments, last record wins.
+// Without spares the words are taken as they are.
 std::vector<RepairWord> merge(const std::vector<std::vector<Record>>& segments, size_t instances);
+std::vector<RepairWord> merge(const std::vector<std::vector<Record>>& segments,
+                              const std::vector<InstSpares>& spares);
+
+// CYCLE BOUNDS
+// One load attempt that streams the given fuse segments, with FUSE_SENSE = sense
+uint64_t attempt_cycles(uint32_t sense, uint32_t streamed, uint32_t chain_len);
+
+// A whole load of the array: every attempt that the retry count allows
+uint64_t load_cycles(const LoadResult& result, uint32_t sense, uint32_t retry, uint32_t chain_len);
 
 // The record names an instance of the build and enables only spares it has
 bool record_legal(const Record& record, const std::vector<InstSpares>& spares);

@@ -439,7 +439,9 @@ void FuseBfm::on_edge(uint32_t addr, bool sense, bool pgm, uint32_t bit, bool re
                       uint64_t random, uint64_t cycle) {
   random_ = random;
   reset_history_ = ((reset_history_ << 1) | (reset_pin ? 1u : 0u)) & 0xF;
-  const bool cut = (reset_history_ >> 1) & 1u;  // the edge that ended the cycle seen had a reset
+  // The outputs are gated with the reset pins, so a strobe or pulse in progress
+  // drops in the cycle in which a pin falls, seen at that edge or the next
+  const bool cut = (reset_history_ & 0x3u) != 0;
   const uint32_t sense_width = std::max<uint32_t>(sense_cycles, 1);
   const uint32_t pulse_width = std::max<uint32_t>(pulse_cycles, 1);
 

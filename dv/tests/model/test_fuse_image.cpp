@@ -171,7 +171,7 @@ void test_load_rules() {
   check(load(image.raw, kSpares).corrupt(), "partial header");
   image.raw[image.end] = kWordMask;
   ++image.end;
-  image.append({column_record(5, 100), row_record(5, 3, 0x17F)});
+  image.append({row_record(1, 3, 0x17F), column_record(5, 100)});
   result = load(image.raw, kSpares);
   check(result.image == LoadResult::Class::kGood && result.void_word && result.interrupted &&
             result.segments == 2 && result.records == 3 && result.end == 26,
@@ -213,6 +213,83 @@ void test_load_rules() {
         "last record wins");
 }
 
+// Records of one segment ascend strictly, across segments any order is fine
+void test_record_order() {
+  Image ascending;
+  ascending.append({row_record(1, 0, 9), column_record(4, 2), row_record(7, 2, 0x10005)});
+  ascending.append({column_record(0, 3)});
+  LoadResult result = load(ascending.raw, kSpares);
+  check(result.image == LoadResult::Class::kGood && result.segments == 2 && result.records == 4,
+        "ascending records: " + result.reason);
+
+  const std::vector<std::vector<Record>> bad = {
+      {column_record(5, 1), row_record(2, 0, 3)},
+      {column_record(3, 3), column_record(3, 4)},
+      {row_record(0, 0, 1), column_record(4, 1), column_record(4, 6), row_record(6, 0, 2)},
+      {row_record(7, 0, 1), column_record(0, 0)},
+  };
+  for (size_t n = 0; n < bad.size(); ++n) {
+    Image image;
+    image.append({row_record(1, 1, 4)});
+    image.append(bad[n]);
+    result = load(image.raw, kSpares);
+    check(result.corrupt() && result.applied == std::vector<RepairWord>(kSpares.size()),
+          "records out of order, case " + std::to_string(n) + " not corrupt");
+    check(result.streamed == 2, "records out of order, case " + std::to_string(n) +
+                                    ": streamed " + std::to_string(result.streamed));
+  }
+
+  // Record word 0 is the instance number in all 32 bits
+  Image high;
+  Record record = column_record(2, 0);
+  record.repair = RepairWord();
+  record.inst = 2 | (1u << 5);
+  high.append({record});
+  check(load(high.raw, kSpares).corrupt(), "instance number with bit 5 set accepted");
+}
+
+// Fields of absent spares are dropped on the way through the chain
+void test_chain_words() {
+  check(chain_length(kSpares) == 413, "chain length of the default build " +
+                                           std::to_string(chain_length(kSpares)));
+  check(segment_bits({4, 2}) == 94 && segment_bits({0, 0}) == 0, "segment bits");
+  Record junk;
+  junk.inst = 7;
+  junk.repair.rows[0] = {true, 0x1FFFF};
+  junk.repair.rows[3] = {false, 0x2ABCD};
+  junk.repair.cols[0] = {false, 0x55};
+  junk.repair.cols[1] = {false, 0xAA};
+  Image image;
+  image.append({junk});
+  const LoadResult result = load(image.raw, kSpares);
+  RepairWord expected;
+  expected.rows[0] = {true, 0x1FFFF};
+  check(result.image == LoadResult::Class::kGood && result.applied[7] == expected,
+        "disabled fields of absent spares not dropped: " + result.reason);
+  junk.inst = 5;
+  image = Image();
+  image.append({junk});
+  check(load(image.raw, kSpares).applied[5] == junk.repair, "fields of present spares dropped");
+}
+
+void test_cycle_bounds() {
+  check(attempt_cycles(8, 0, 413) == 2820, "attempt at the reset values without segments");
+  check(attempt_cycles(8, 1, 413) == 3249, "attempt at the reset values with one segment");
+  check(attempt_cycles(0, 0, 0) == attempt_cycles(1, 0, 0), "FUSE_SENSE 0 acts as 1");
+  Image image;
+  image.append({row_record(1, 0, 9)});
+  image.append_void();
+  image.append_interrupted({column_record(4, 7)}, 5);
+  image.append({column_record(6, 2)});
+  LoadResult result = load(image.raw, kSpares);
+  check(result.streamed == 2, "interrupted and void words are not streamed");
+  check(load_cycles(result, 1, 3, 413) == 256 * 4 + 4 + 2 * 429, "good load bound");
+  image.raw[image.starts.back() + 2] ^= 3;
+  result = load(image.raw, kSpares);
+  check(result.corrupt() && load_cycles(result, 1, 3, 413) == 4 * (256 * 4 + 4 + 2 * 429),
+        "corrupt load bound over four attempts");
+}
+
 }  // namespace
 
 int main() {
@@ -224,6 +301,9 @@ int main() {
       {"multiple_errors", test_multiple_errors},
       {"word_classes", test_classes},
       {"load_rules", test_load_rules},
+      {"record_order", test_record_order},
+      {"chain_words", test_chain_words},
+      {"cycle_bounds", test_cycle_bounds},
   };
   int passed = 0;
   int failed = 0;

@@ -507,6 +507,7 @@ void test_abort_resume_back_to_back() {
 struct RaPrediction {
   std::vector<RaVerdict> verdict;
   std::vector<RepairWord> word;
+  std::vector<RepairWord> seed;
 };
 
 RaPrediction predict_ra(Harness& h, const RunOutcome& outcome, uint32_t sel) {
@@ -514,6 +515,7 @@ RaPrediction predict_ra(Harness& h, const RunOutcome& outcome, uint32_t sel) {
   RaPrediction p;
   p.verdict.assign(n, RaVerdict::kNotRun);
   p.word.assign(n, RepairWord{});
+  for (int i = 0; i < n; ++i) p.seed.push_back(h.mem_port(i).repair);
   std::vector<std::vector<RaRead>> reads(n);
   for (const FailRecord& fail : outcome.fails) {
     RaRead read;
@@ -550,20 +552,19 @@ void compare_ra(Harness& h, const RaPrediction& p, const char* label) {
   }
   check(ra_status == kRaValid, "%s: RA_STATUS 0x%x, expected valid", label, ra_status);
   const uint32_t verdicts = read_ok(h, kRaVerdictLo);
+  const std::vector<RepairWord> captured = captured_words(h);
   for (int i = 0; i < h.num_inst(); ++i) {
     const uint32_t seen = (verdicts >> (2 * i)) & 3u;
     check(seen == static_cast<uint32_t>(p.verdict[i]), "%s: instance %d verdict %s, model %s", label, i,
           ra_verdict_name(static_cast<RaVerdict>(seen)), ra_verdict_name(p.verdict[i]));
-    const std::array<uint32_t, 3> expected = words_of(p.word[i]);
+    const bool merged = p.verdict[i] == RaVerdict::kClean || p.verdict[i] == RaVerdict::kRepairable;
+    const RepairWord& expected = merged ? p.word[i] : p.seed[i];
+    const std::array<uint32_t, 3> want = words_of(expected);
+    const std::array<uint32_t, 3> got = words_of(captured[i]);
     for (uint32_t w = 0; w < 3; ++w) {
-      const uint32_t word = read_ok(h, kRepairWord + 4 * i + w);
-      check(word == expected[w], "%s: REPAIR_WORD[%d] word %u 0x%08x, model 0x%08x", label, i, w, word,
-            expected[w]);
+      check(got[w] == want[w], "%s: captured word of instance %d, word %u 0x%08x, model 0x%08x", label, i, w,
+            got[w], want[w]);
     }
-    const uint32_t word3 = read_ok(h, kRepairWord + 4 * i + 3);
-    const uint32_t expected3 =
-        static_cast<uint32_t>(p.verdict[i]) | (h.shape(i).spare_rows << 4) | (h.shape(i).spare_cols << 8);
-    check(word3 == expected3, "%s: REPAIR_WORD[%d] word 3 0x%x, expected 0x%x", label, i, word3, expected3);
   }
 }
 

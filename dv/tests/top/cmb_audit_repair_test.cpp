@@ -25,6 +25,8 @@ constexpr uint32_t kUpdate = 1u << 2;
 constexpr uint32_t kReplace = 1u << 3;
 constexpr uint32_t kChBusy = 1u << 0;
 constexpr uint32_t kChWindow = 1u << 1;
+constexpr uint32_t kChCaptured = 1u << 2;
+constexpr uint32_t kChValid = 1u << 3;
 constexpr uint32_t kLoad = 1u << 0;
 constexpr uint32_t kProgram = 1u << 1;
 constexpr uint32_t kFsBlank = 1u << 2;
@@ -376,12 +378,6 @@ class Bench {
     return status;
   }
 
-  RepairWord repair_word(int inst) {
-    std::array<uint32_t, 3> words{};
-    for (uint32_t w = 0; w < 3; ++w) words[w] = rd(kRepairWord + 4 * inst + w);
-    return word_from(words);
-  }
-
   RetestPrediction predict_retest(uint32_t mode, uint32_t sel, uint32_t toggle_budget = 0xFFFF,
                                   const std::vector<uint64_t>& ucode = {},
                                   uint32_t step_budget = kStepBudgetReset) {
@@ -445,40 +441,36 @@ void add_cell(Harness& h, int inst, uint32_t bank, uint32_t row, uint32_t col, u
 }
 
 // ANALYSIS REGISTERS
-// Expected values after a run, "not run" and a zero word wherever no pass was sealed
+// Expected values after a run, "not run" wherever no pass was sealed, and the words
+// that CAPTURE loads: merged words only where the analysis is valid
 struct RaExpect {
-  std::vector<RaVerdict> test;     // RA_VERDICT
-  std::vector<RaVerdict> retest;   // RETEST_VERDICT
-  std::vector<RaVerdict> latest;   // verdict of the latest pass, REPAIR_WORD word 3
-  std::vector<RepairWord> word;    // merged word of the latest pass
+  std::vector<RaVerdict> test;       // RA_VERDICT
+  std::vector<RaVerdict> retest;     // RETEST_VERDICT
+  std::vector<RepairWord> captured;  // segments after CAPTURE
   uint32_t ra_status = 0;
 };
 
 constexpr uint64_t kSearchWait = 600;  // past the longest search bound, 176 cycles
 
-RaExpect nothing_sealed(int instances, uint32_t ra_status) {
+RaExpect nothing_sealed(const std::vector<RepairWord>& applied, uint32_t ra_status) {
   RaExpect e;
-  e.test.assign(instances, RaVerdict::kNotRun);
+  e.test.assign(applied.size(), RaVerdict::kNotRun);
   e.retest = e.test;
-  e.latest = e.test;
-  e.word.assign(instances, RepairWord{});
+  e.captured = applied;
   e.ra_status = ra_status;
   return e;
 }
 
 RaExpect full_result(const PassPrediction& p) {
-  RaExpect e = nothing_sealed(static_cast<int>(p.verdict.size()), kRaValid);
+  RaExpect e = nothing_sealed(p.captured, kRaValid);
   e.test = p.verdict;
-  e.latest = p.verdict;
-  e.word = p.word;
   return e;
 }
 
 RaExpect full_result(const RetestPrediction& r) {
   RaExpect e = full_result(r.test);
   e.retest = r.retest.verdict;
-  e.latest = r.retest.verdict;
-  e.word = r.retest.word;
+  e.captured = r.retest.captured;
   e.ra_status = kRaValid | kRaRetest;
   return e;
 }
@@ -508,30 +500,23 @@ void check_ra(Bench& bench, const std::string& when, const RaExpect& e) {
     const uint32_t seen = bench.rd(registers[k]);
     check(seen == want, "%s: %s 0x%08x, expected 0x%08x", text, names[k], seen, want);
   }
+  const std::vector<RepairWord> captured = captured_words(h);
   for (int i = 0; i < h.num_inst(); ++i) {
-    const RepairWord word = bench.repair_word(i);
-    check(word == e.word[i], "%s: REPAIR_WORD[%d] %s, expected %s", text, i, text_of(word).c_str(),
-          text_of(e.word[i]).c_str());
-    const uint32_t info = bench.rd(kRepairWord + 4 * i + 3);
-    const uint32_t want = static_cast<uint32_t>(e.latest[i]) | (h.shape(i).spare_rows << 4) |
-                          (h.shape(i).spare_cols << 8);
-    check(info == want, "%s: REPAIR_WORD[%d] word 3 0x%03x, expected 0x%03x", text, i, info, want);
+    check(captured[i] == e.captured[i], "%s: captured word of instance %d %s, expected %s", text, i,
+          text_of(captured[i]).c_str(), text_of(e.captured[i]).c_str());
   }
 }
 
-// CAPTURE and PROGRAM refused, the chain, the fuse controller and the macro untouched
-void check_refused(Bench& bench, const std::string& when) {
+// Without valid analysis PROGRAM is refused, with the fuse controller and the macro
+// untouched, and CAPTURE is accepted
+void check_without_analysis(Bench& bench, const std::string& when) {
   const char* text = when.c_str();
-  const uint32_t chain = bench.rd(kChainStatus);
   const uint32_t fuse = bench.rd(kFuseStatus);
   const uint64_t pulses = bench.fuse().pulses;
-  if (!bench.refused(kChainCtrl, kCapture)) {
-    check(false, "%s: CAPTURE accepted without valid analysis", text);
-    bench.wait_chain_idle();
-  }
-  bench.h->clock(4);
-  check(bench.rd(kChainStatus) == chain, "%s: CHAIN_STATUS 0x%x after a refused CAPTURE, was 0x%x", text,
-        bench.rd(kChainStatus), chain);
+  check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "%s: CAPTURE refused without valid analysis", text);
+  bench.wait_chain_idle();
+  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "%s: CHAIN_STATUS 0x%x after CAPTURE", text,
+        bench.rd(kChainStatus));
   if (!bench.refused(kFuseCmd, kProgram)) {
     check(false, "%s: PROGRAM accepted without valid analysis", text);
     bench.wait_fuse_idle();
@@ -663,18 +648,18 @@ void test_retest_abort_in_wait() {
   const uint32_t ra_status = bench.rd(kRaStatus);
   check(ra_status == 0, "RA_STATUS 0x%x after ABORT in the wait, expected 0 for an aborted run", ra_status);
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
+  const std::vector<RepairWord> captured = captured_words(h);
   for (const int i : {5, 6}) {
     check(verdict_field(verdicts, i) == static_cast<uint32_t>(r.test.verdict[i]),
           "RA_VERDICT of instance %d is %u after ABORT, test pass model %s", i, verdict_field(verdicts, i),
           ra_verdict_name(r.test.verdict[i]));
-    const RepairWord word = bench.repair_word(i);
-    check(word == r.test.word[i], "REPAIR_WORD[%d] %s after ABORT, test pass model %s", i,
-          text_of(word).c_str(), text_of(r.test.word[i]).c_str());
+    check(captured[i] == zero[i], "captured word of instance %d %s after ABORT, expected the applied word 0", i,
+          text_of(captured[i]).c_str());
   }
   const uint32_t retest = bench.rd(kRetestVerdictLo);
   check(retest == kNotRunAll, "RETEST_VERDICT_LO 0x%08x after ABORT in the wait, expected not run", retest);
 
-  check_refused(bench, "after ABORT in the wait");
+  check_without_analysis(bench, "after ABORT in the wait");
 
   // Apply the test pass repair found again by a plain run, so the resets below have a repair to keep
   std::vector<MemModel> copies = snapshot(*bench.h);
@@ -736,6 +721,8 @@ void test_retest_abort_in_wait() {
   const RepairWord segment = bench.shift_window(6);
   check(segment == RepairWord{}, "segment 6 after a core reset in the retest pass %s, expected 0",
         text_of(segment).c_str());
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after a core reset in the retest pass");
+  bench.check_applied(r.test.captured, "after a refused UPDATE");
 }
 
 // PROBE 2: ANALYSIS REGISTERS AFTER ROM RUNS AND RUNS WITH INST_SEL = 0
@@ -800,12 +787,11 @@ void rom_run(Bench& bench, uint32_t mode, const std::string& label) {
   const uint32_t retest = bench.rd(kRetestVerdictLo);
   check(verdicts == kNotRunAll && retest == kNotRunAll, "%s: RA_VERDICT_LO 0x%08x RETEST_VERDICT_LO 0x%08x, "
         "expected not run", text, verdicts, retest);
-  check(bench.repair_word(6) == RepairWord{}, "%s: REPAIR_WORD[6] %s, expected 0", text,
-        text_of(bench.repair_word(6)).c_str());
   check(bench.rd(kChainStatus) == chain_before, "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
         bench.rd(kChainStatus), chain_before);
-  check(bench.refused(kChainCtrl, kCapture), "%s: CAPTURE accepted after a ROM run", text);
-  bench.wait_chain_idle();
+  const RepairWord captured = captured_word(h, 6);
+  check(captured == bench.applied()[6], "%s: captured word of instance 6 %s, expected the applied word %s", text,
+        text_of(captured).c_str(), text_of(bench.applied()[6]).c_str());
   check(bench.refused(kFuseCmd, kProgram), "%s: PROGRAM accepted after a ROM run", text);
   const uint32_t fuse_status = bench.wait_fuse_idle();
   check(bench.fuse().pulses == pulses, "%s: fuse pulses after a ROM run", text);
@@ -848,6 +834,11 @@ void test_rom_and_empty_retest() {
           bench.rd(kChainStatus), chain_before);
     check(bench.changes.size() == before && bench.test_mode_cycles == test_mode,
           "%s: o_mem_repair changed or o_test_mode rose", text);
+
+    // The analysis of instance 6 still holds its repairable result, which CAPTURE must not take
+    const RepairWord captured = captured_word(h, 6);
+    check(captured == bench.applied()[6], "%s: captured word of instance 6 %s, expected the applied word %s", text,
+          text_of(captured).c_str(), text_of(bench.applied()[6]).c_str());
   }
 }
 
@@ -885,14 +876,14 @@ void test_segments_after_loads() {
   check(bench.fuse_command(kLoad, &status), "LOAD refused");
   check((status & kFsApplied) && result_of(status) == kResOk, "FUSE_STATUS 0x%04x after a good LOAD", status);
   bench.check_applied(model.applied, "good LOAD");
-  check(bench.rd(kChainStatus) == 0,
-        "CHAIN_STATUS 0x%x after a good LOAD, expected window and captured clear", bench.rd(kChainStatus));
+  check(bench.rd(kChainStatus) == kChValid,
+        "CHAIN_STATUS 0x%x after a good LOAD, expected valid only", bench.rd(kChainStatus));
   check_segments(bench, model.applied, "after a good LOAD");
   size_t before = bench.changes.size();
   chain_update(bench, "UPDATE after a good LOAD");
   check(bench.changes.size() == before, "UPDATE of the loaded segments changed o_mem_repair");
 
-  // Corrupt LOAD: nothing applied, segments cleared, so a later UPDATE applies zero
+  // Corrupt LOAD: nothing applied, segments cleared and not valid, so UPDATE is refused
   const fuse::Array corrupt = flipped(image.raw, 2, {3, 30});
   check(fuse::load(corrupt, bench.spares).corrupt(), "model: two flips in word 2 not corrupt");
   bench.fuse().array = corrupt;
@@ -902,9 +893,10 @@ void test_segments_after_loads() {
         status);
   check(bench.changes.size() == before, "corrupt LOAD changed o_mem_repair");
   check(h.repair_valid(), "o_repair_valid dropped by a corrupt LOAD command");
+  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS 0x%x after a corrupt LOAD", bench.rd(kChainStatus));
   check_segments(bench, zero, "after a corrupt LOAD");
-  chain_update(bench, "UPDATE after a corrupt LOAD");
-  bench.check_applied(zero, "UPDATE after a corrupt LOAD");
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after a corrupt LOAD");
+  bench.check_applied(model.applied, "refused UPDATE after a corrupt LOAD");
 
   // Blank LOAD keeps the applied repair, its attempt cleared the segments
   bench.fuse().array = image.raw;
@@ -935,7 +927,8 @@ void test_segments_after_loads() {
   check(bench.rd(kFuseImage) == image_good, "FUSE_IMAGE changed by i_rst_n");
   bench.check_applied(model.applied, "after i_rst_n");
 
-  // Corrupt power-on load: o_repair_valid stays low until a chain UPDATE
+  // Corrupt power-on load: o_repair_valid stays low until a chain UPDATE, which needs a
+  // CAPTURE first
   fuse::Array ones;
   ones.fill(fuse::kWordMask);
   bench.fuse().array = ones;
@@ -947,6 +940,10 @@ void test_segments_after_loads() {
   check(!h.repair_valid(), "o_repair_valid high after a corrupt power-on load");
   bench.check_applied(zero, "corrupt power-on load");
   check_segments(bench, zero, "after the corrupt power-on load");
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after the corrupt power-on load");
+  check(!h.repair_valid(), "o_repair_valid high after a refused UPDATE");
+  check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE refused after the corrupt power-on load");
+  bench.wait_chain_idle();
   chain_update(bench, "UPDATE after the corrupt power-on load");
   check(h.repair_valid() && (bench.rd(kStatus) & kStRepairValid),
         "o_repair_valid or STATUS.repair_valid low after an UPDATE");
@@ -987,14 +984,14 @@ void test_program_after_retest() {
   check(bench.wait_ra_valid(2000) == (kRaValid | kRaRetest), "RA_STATUS not valid and retest");
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
   const uint32_t retest = bench.rd(kRetestVerdictLo);
+  const std::vector<RepairWord> captured = captured_words(h);
   for (const int i : instances) {
     check(verdict_field(verdicts, i) == static_cast<uint32_t>(r.test.verdict[i]) &&
               verdict_field(retest, i) == static_cast<uint32_t>(r.retest.verdict[i]),
           "instance %d verdicts %u and %u, model %s and %s", i, verdict_field(verdicts, i),
           verdict_field(retest, i), ra_verdict_name(r.test.verdict[i]), ra_verdict_name(r.retest.verdict[i]));
-    const RepairWord word = bench.repair_word(i);
-    check(word == r.retest.word[i], "REPAIR_WORD[%d] %s, retest model %s", i, text_of(word).c_str(),
-          text_of(r.retest.word[i]).c_str());
+    check(captured[i] == r.retest.captured[i], "captured word of instance %d %s, retest model %s", i,
+          text_of(captured[i]).c_str(), text_of(r.retest.captured[i]).c_str());
   }
   bench.check_applied(r.test.captured, "after the retest run");
 
@@ -1007,7 +1004,7 @@ void test_program_after_retest() {
   check(bench.apb_write_at(kChainCtrl, kReplace) != 0, "REPLACE refused");
   bench.wait_chain_idle();
   chain_update(bench, "UPDATE of the manual word");
-  std::vector<RepairWord> expected_applied = r.test.captured;
+  std::vector<RepairWord> expected_applied = r.retest.captured;
   expected_applied[2] = manual;
   bench.check_applied(expected_applied, "after the manual UPDATE");
 
@@ -1160,23 +1157,24 @@ void test_retest_in_groups() {
   bench.check_applied(r.test.captured, "after the retest run");
 
   // Results of the retest pass against the model
+  check(bench.rd(kChainStatus) == kChValid, "CHAIN_STATUS 0x%x after the retest run, expected valid only",
+        bench.rd(kChainStatus));
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
   const uint32_t retest = bench.rd(kRetestVerdictLo);
+  const std::vector<RepairWord> captured = captured_words(h);
   for (int i = 0; i < h.num_inst(); ++i) {
     check(verdict_field(verdicts, i) == static_cast<uint32_t>(r.test.verdict[i]) &&
               verdict_field(retest, i) == static_cast<uint32_t>(r.retest.verdict[i]),
           "instance %d verdicts %u and %u, model %s and %s", i, verdict_field(verdicts, i),
           verdict_field(retest, i), ra_verdict_name(r.test.verdict[i]), ra_verdict_name(r.retest.verdict[i]));
-    const RepairWord word = bench.repair_word(i);
-    check(word == r.retest.word[i], "REPAIR_WORD[%d] %s, retest model %s", i, text_of(word).c_str(),
-          text_of(r.retest.word[i]).c_str());
+    check(captured[i] == r.retest.captured[i], "captured word of instance %d %s, retest model %s", i,
+          text_of(captured[i]).c_str(), text_of(r.retest.captured[i]).c_str());
     const uint32_t count = bench.rd(kFailCount + i);
     check(count == r.retest.outcome.fail_count[i], "FAIL_COUNT[%d] %u, retest model %u", i, count,
           r.retest.outcome.fail_count[i]);
   }
   check(bench.rd(kInstFail) == r.retest.outcome.inst_fail, "INST_FAIL 0x%x, retest model 0x%x",
         bench.rd(kInstFail), r.retest.outcome.inst_fail);
-  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS 0x%x after the retest run", bench.rd(kChainStatus));
 }
 
 
@@ -1258,6 +1256,7 @@ void test_error_endings() {
               text, r.test.outcome.err_code, r.test.outcome.inst_fail);
         const uint32_t chain = bench.rd(kChainStatus);
         const size_t changes = bench.changes.size();
+        const std::vector<RepairWord> applied = bench.applied();
         bench.wr(kToggleBudget, budget);
         bench.wr(kStepBudget, program.step_budget);
         check(bench.start(mode, sel), "%s: START refused", text);
@@ -1268,13 +1267,13 @@ void test_error_endings() {
               "%s: STATUS 0x%08x", text, status);
         check(bench.rd(kInstFail) == r.test.outcome.inst_fail, "%s: INST_FAIL 0x%x, model 0x%x", text,
               bench.rd(kInstFail), r.test.outcome.inst_fail);
-        check_ra(bench, label + ", at the end", nothing_sealed(h.num_inst(), 0));
-        check_refused(bench, label);
-        h.clock(kSearchWait);
-        check_ra(bench, label + ", later", nothing_sealed(h.num_inst(), 0));
-        check(bench.changes.size() == changes, "%s: o_mem_repair changed", text);
         check(bench.rd(kChainStatus) == chain, "%s: CHAIN_STATUS 0x%x, was 0x%x", text, bench.rd(kChainStatus),
               chain);
+        check_ra(bench, label + ", at the end", nothing_sealed(applied, 0));
+        check_without_analysis(bench, label);
+        h.clock(kSearchWait);
+        check_ra(bench, label + ", later", nothing_sealed(applied, 0));
+        check(bench.changes.size() == changes, "%s: o_mem_repair changed", text);
 
         // Next START with a program that ends
         check(!h.load_ucode(normal), "%s: microcode load refused", text);
@@ -1348,26 +1347,21 @@ void aborted_run(Bench& bench, uint32_t sel, uint32_t budget, const AbortPoint& 
         pass.outcome.inst_fail, sealed);
 
   // Verdicts of sealed passes only, and no valid analysis
-  RaExpect e = nothing_sealed(h.num_inst(), point.retest_started ? kRaRetest : 0u);
+  // Without valid analysis CAPTURE takes the applied word of every instance
+  const std::vector<RepairWord>& now_applied = point.retest_started ? r.test.captured : applied;
+  RaExpect e = nothing_sealed(now_applied, point.retest_started ? kRaRetest : 0u);
   for (int i = 0; i < h.num_inst(); ++i) {
     if ((point.sealed_test >> i) & 1u) e.test[i] = r.test.verdict[i];
     if ((point.sealed_retest >> i) & 1u) e.retest[i] = r.retest.verdict[i];
-    if (point.retest_started && ((point.sealed_retest >> i) & 1u)) {
-      e.latest[i] = r.retest.verdict[i];
-      e.word[i] = r.retest.word[i];
-    } else if (!point.retest_started && ((point.sealed_test >> i) & 1u)) {
-      e.latest[i] = r.test.verdict[i];
-      e.word[i] = r.test.word[i];
-    }
   }
   check((ra_at_end & kRaValid) == 0, "%s: RA_STATUS 0x%x at the end of the aborted run", text, ra_at_end);
   h.clock(kSearchWait);
-  check_ra(bench, point.name, e);
-  bench.check_applied(point.retest_started ? r.test.captured : applied, point.name);
   const uint32_t chain_after = bench.rd(kChainStatus);
-  check(chain_after == (point.retest_started ? 0u : chain), "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
+  check(chain_after == (point.retest_started ? kChValid : chain), "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
         chain_after, chain);
-  check_refused(bench, point.name);
+  check_ra(bench, point.name, e);
+  bench.check_applied(now_applied, point.name);
+  check_without_analysis(bench, point.name);
 }
 
 uint64_t middle(const std::pair<uint64_t, uint64_t>& window, uint64_t start) {

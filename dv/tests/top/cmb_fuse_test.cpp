@@ -61,6 +61,7 @@ class Bench {
     for (int i = 0; i < harness.num_inst(); ++i) {
       spares.push_back({harness.shape(i).spare_rows, harness.shape(i).spare_cols});
     }
+    chain_len = fuse::chain_length(spares);
     watchdog_ = watchdog_cycles;
     add_watchdog(harness, &watchdog_);
     last_repair_.resize(harness.num_inst());
@@ -92,6 +93,8 @@ class Bench {
 
   std::unique_ptr<Harness> h;
   std::vector<fuse::InstSpares> spares;
+  uint32_t chain_len = 0;
+  uint64_t longest_load = 0;             // busy cycles of the longest LOAD
   std::vector<uint64_t> repair_changes;  // cycles in which any o_mem_repair changed
   size_t release_changes = 0;            // entries of repair_changes at the last i_por_n release
 
@@ -107,6 +110,7 @@ class Bench {
     wr(kFuseRetry, retry);
     fuse().sense_cycles = sense;
     fuse().pulse_cycles = pulse;
+    sense_ = sense;
     retry_ = retry;
   }
 
@@ -152,7 +156,30 @@ class Bench {
   void reset_timing() {
     fuse().sense_cycles = kFuseSenseReset;
     fuse().pulse_cycles = kFusePulseReset;
+    sense_ = kFuseSenseReset;
     retry_ = kRetryReset;
+  }
+
+  // LOAD with its busy time. FUSE_STATUS.busy falls in the cycle in which
+  // IRQ_STATUS.fuse is set, which o_irq shows while IRQ_EN.fuse is set, so the
+  // count runs from the cycle after the write to that cycle. Returns ~0 when LOAD
+  // was refused.
+  uint64_t timed_load() {
+    wr(kIrqStatus, kIrqFuse);
+    wr(kIrqEn, kIrqFuse);
+    const size_t index = h->apb().post({true, kFuseCmd, kCmdLoad});
+    h->apb().wait_idle();
+    const ApbBfm::Transfer write = h->apb().results()[index];
+    h->apb().clear_results();
+    if (!write.done || write.slverr || write.timeout) {
+      wr(kIrqEn, 0);
+      return ~uint64_t(0);
+    }
+    const bool ended = h->run_until([this] { return h->irq(); }, 4000000);
+    check(ended, "fuse controller busy for 4,000,000 cycles");
+    const uint64_t busy = h->cycle() - write.end_cycle - 1;
+    wr(kIrqEn, 0);
+    return busy;
   }
 
   std::vector<RepairWord> applied() const {
@@ -216,6 +243,11 @@ class Bench {
     const bool valid = (good || blank) ? true : (power_on ? false : valid_before);
     check(h->repair_valid() == valid, "%s: o_repair_valid %d, expected %d", text, h->repair_valid(),
           valid);
+
+    // Every attempt clears the chain, and only a good image ends with an update
+    const uint32_t chain = rd(kChainStatus);
+    check(chain == (good ? kChainValid : 0u), "%s: CHAIN_STATUS 0x%x after the load, expected 0x%x",
+          text, chain, good ? kChainValid : 0u);
     check_irq(label);
     check_port(label);
   }
@@ -252,7 +284,13 @@ class Bench {
     const std::vector<RepairWord> before = applied();
     const bool valid = h->repair_valid();
     const size_t changes = repair_changes.size();
-    check(command(kCmdLoad), "%s: LOAD refused", label.c_str());
+    const uint64_t busy = timed_load();
+    check(busy != ~uint64_t(0), "%s: LOAD refused", label.c_str());
+    const uint64_t bound = fuse::load_cycles(model, sense_, retry_, chain_len);
+    check(busy == ~uint64_t(0) || busy <= bound, "%s: LOAD busy at least %llu cycles, bound %llu",
+          label.c_str(), static_cast<unsigned long long>(busy),
+          static_cast<unsigned long long>(bound));
+    longest_load = std::max(longest_load, busy == ~uint64_t(0) ? 0 : busy);
     check_load(model, before, valid, false, changes, label);
     return model;
   }
@@ -300,15 +338,20 @@ class Bench {
 
   uint32_t verdict(int inst) { return (rd(kRaVerdictLo) >> (2 * inst)) & 3u; }
 
-  RepairWord repair_word(int inst) {
-    std::array<uint32_t, 3> words{};
-    for (uint32_t w = 0; w < 3; ++w) words[w] = rd(kRepairWord + 4 * inst + w);
-    return word_from(words);
+  // Words of the selected instances through CAPTURE and one SHIFT each
+  std::vector<RepairWord> chain_words(uint32_t inst_sel) {
+    std::vector<RepairWord> words(h->num_inst());
+    chain_run(*h, kCapture, "CAPTURE to read the repair words");
+    for (int i = 0; i < h->num_inst(); ++i) {
+      if ((inst_sel >> i) & 1u) words[i] = chain_shift(*h, static_cast<uint32_t>(i));
+    }
+    return words;
   }
 
  private:
   uint64_t watchdog_ = 0;
   std::vector<RepairWord> last_repair_;
+  uint32_t sense_ = kFuseSenseReset;
   uint32_t retry_ = kRetryReset;
   uint64_t reported_violations_ = 0;
   size_t reported_log_ = 0;
@@ -625,7 +668,7 @@ void test_single_flips() {
 
 // Two, three or four flips in one word, at every word position
 void test_multi_flips_word() {
-  Bench bench(4, 4000000);
+  Bench bench(4, 8000000);
   const std::vector<TestImage> images = sweep_images(*bench.h);
   bench.timing(1, 2, 0);
   uint64_t rng = 0xF11F;
@@ -1269,6 +1312,7 @@ std::vector<fuse::Record> analyze_and_check(Bench& bench, const std::vector<Faul
   const std::vector<RepairWord> applied = bench.applied();
   bench.run_analysis(inst_sel);
   std::vector<fuse::Record> records;
+  const std::vector<RepairWord> words = bench.chain_words(inst_sel);
   for (int i = 0; i < h.num_inst(); ++i) {
     Expected expected;
     if ((inst_sel >> i) & 1u) {
@@ -1287,9 +1331,8 @@ std::vector<fuse::Record> analyze_and_check(Bench& bench, const std::vector<Faul
     check(verdict == expected.verdict, "%s: verdict of instance %d is %u, expected %u",
           label.c_str(), i, verdict, expected.verdict);
     if (expected.verdict != 3) {
-      const RepairWord word = bench.repair_word(i);
-      check(word == expected.word, "%s: REPAIR_WORD[%d] %s, expected %s", label.c_str(), i,
-            repair_text(word).c_str(), repair_text(expected.word).c_str());
+      check(words[i] == expected.word, "%s: captured word of instance %d %s, expected %s",
+            label.c_str(), i, repair_text(words[i]).c_str(), repair_text(expected.word).c_str());
     }
     if (expected.verdict == 1) records.push_back({static_cast<uint32_t>(i), expected.word});
   }
@@ -1338,8 +1381,14 @@ void test_program_sessions() {
   const std::vector<fuse::Record> sort =
       analyze_and_check(bench, sort_faults, selected, "wafer sort");
   uint32_t status = 0;
+  const size_t changes = bench.repair_changes.size();
   check(bench.command(kCmdProgram, &status), "wafer sort PROGRAM refused");
   check(result_of(status) == kResOk, "wafer sort PROGRAM result %u", result_of(status));
+
+  // PROGRAM captures of its own and applies nothing
+  check(bench.repair_changes.size() == changes, "wafer sort PROGRAM changed o_mem_repair");
+  check(bench.rd(kChainStatus) == (kChainValid | kChainCaptured),
+        "CHAIN_STATUS 0x%x after PROGRAM, expected valid and captured", bench.rd(kChainStatus));
   check((bench.rd(kFuseImage) & 0x1FF) == 0, "FUSE_IMAGE end after the first scan");
   bench.check_irq("wafer sort PROGRAM");
   check_segment(bench, 0, sort, "wafer sort segment");
@@ -1395,10 +1444,13 @@ void test_program_results() {
   bench.timing(2, 2, 0);
   uint32_t status = 0;
 
-  // Nothing to do
+  // Nothing to do, and the chain is left as it was
   bench.run_analysis(1u << 6);
+  const uint32_t chain = bench.rd(kChainStatus);
   check(bench.command(kCmdProgram, &status) && result_of(status) == kResNothing,
         "clean run: PROGRAM result %u", result_of(status));
+  check(bench.rd(kChainStatus) == chain, "PROGRAM with nothing to do changed CHAIN_STATUS 0x%x to 0x%x",
+        chain, bench.rd(kChainStatus));
   check(bench.fuse().pulses == 0, "PROGRAM with nothing to do pulsed");
   bench.check_irq("nothing to do");
 
@@ -1406,13 +1458,18 @@ void test_program_results() {
   const Fault fault{6, 0, 9, 0, 3};
   add_fault(h, fault);
   uint64_t rng = 0x200;
-  const std::vector<std::vector<uint32_t>> layouts = {{7, 243}, {83, 83, 83}};
+  // Records of a segment ascend, so a segment holds at most one per instance
+  const std::vector<std::vector<uint32_t>> layouts = {{27, 27, 27, 27, 27, 23, 23, 23, 23, 23},
+                                                      {23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 19}};
   for (const auto& lengths : layouts) {
     TestImage full;
     for (const uint32_t length : lengths) {
+      std::set<uint32_t> instances;
+      while (instances.size() < (length - 3) / 4) {
+        instances.insert(static_cast<uint32_t>(splitmix(rng) % h.num_inst()));
+      }
       std::vector<fuse::Record> records;
-      for (uint32_t m = 0; m < (length - 3) / 4; ++m) {
-        const uint32_t inst = m % 2 ? 1 : 0;
+      for (const uint32_t inst : instances) {
         records.push_back({inst, random_repair(h.shape(static_cast<int>(inst)), rng)});
       }
       full.image.append(records);
@@ -1622,8 +1679,8 @@ void test_load_during_search() {
   check(bench.verdict(1) == 1, "verdict of instance 1 is %u", bench.verdict(1));
   RepairWord expected;
   for (size_t k = 0; k < faults.size(); ++k) expected.rows[k] = {true, faults[k].row};
-  const RepairWord word = bench.repair_word(1);
-  check(word == expected, "REPAIR_WORD[1] %s, expected %s", repair_text(word).c_str(),
+  const RepairWord word = bench.chain_words(1u << 1)[1];
+  check(word == expected, "captured word of instance 1 %s, expected %s", repair_text(word).c_str(),
         repair_text(expected).c_str());
 }
 

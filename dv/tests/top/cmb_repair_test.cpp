@@ -35,12 +35,12 @@ constexpr uint32_t kReplace = 1u << 3;
 constexpr uint32_t kChBusy = 1u << 0;
 constexpr uint32_t kChWindow = 1u << 1;
 constexpr uint32_t kChCaptured = 1u << 2;
+constexpr uint32_t kChValid = 1u << 3;
 
 constexpr uint32_t kModeMarchCm = 1;         // one built-in algorithm, March C-
 constexpr uint32_t kModeBuiltinSet = 0;      // the whole built-in set
 constexpr uint32_t kModeUcode = 2;           // microcode store
 constexpr uint32_t kModeRetest = 1u << 16;   // repair and retest
-constexpr uint32_t kSegmentBits = 94;        // REPAIR_W
 
 class Random {
  public:
@@ -361,8 +361,8 @@ class Bench {
         if (accepted) {
           const int64_t offset = int64_t(changes[before].first) - int64_t(accepted);
           update_offsets.insert(offset);
-          check(offset >= 0 && offset <= 4, "%s: o_mem_repair changed %lld cycles after the APB write ended",
-                when.c_str(), (long long)offset);
+          check(offset >= 1 && offset <= static_cast<int64_t>(chain::kUpdateApply),
+                "%s: o_mem_repair changed %lld cycles after the APB write ended", when.c_str(), (long long)offset);
         }
       }
     } else {
@@ -403,9 +403,13 @@ struct PassRun {
   uint32_t status = 0;
   uint32_t inst_fail = 0;
   std::vector<uint32_t> fail_count;
-  // Reads made while the search ran: verdict register and the repair words of one instance
+  // Reads made while the search ran: the verdict register, and a CAPTURE between two
+  // RA_STATUS reads whose segment of one instance is read by SHIFT afterwards
   std::vector<uint32_t> early_verdicts;
-  std::vector<std::pair<int, std::array<uint32_t, 3>>> early_words;
+  int early_inst = -1;
+  bool early_accepted = false;
+  bool early_valid = false;  // either RA_STATUS read around the CAPTURE saw valid
+  RepairWord early_word;
 };
 
 // Starts over APB, waits for o_done, then polls RA_STATUS.valid over APB
@@ -425,6 +429,16 @@ PassRun run_pass(Bench& bench, uint32_t mode, uint32_t sel, uint64_t limit, int 
   check(bench.done_rises - rises == 1, "o_done rose %llu times in one run",
       (unsigned long long)(bench.done_rises - rises));
 
+  if (watch_inst >= 0) {
+    const size_t before = h.apb().post({false, kRaStatus});
+    const size_t capture = h.apb().post({true, kChainCtrl, kCapture});
+    const size_t after = h.apb().post({false, kRaStatus});
+    h.apb().wait_idle();
+    const auto& results = h.apb().results();
+    run.early_inst = watch_inst;
+    run.early_accepted = results[capture].done && !results[capture].slverr;
+    run.early_valid = ((results[before].rdata | results[after].rdata) & kRaValid) != 0;
+  }
   for (int k = 0; k < 2000; ++k) {
     const size_t index = h.apb().post({false, kRaStatus});
     h.apb().wait_idle();
@@ -436,14 +450,9 @@ PassRun run_pass(Bench& bench, uint32_t mode, uint32_t sel, uint64_t limit, int 
       run.ra_valid_cycle = transfer.end_cycle;
       break;
     }
-    if (k % 2 == 0) {
-      run.early_verdicts.push_back(bench.rd(kRaVerdictLo));
-    } else if (watch_inst >= 0) {
-      std::array<uint32_t, 3> words{};
-      for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kRepairWord + 4 * watch_inst + w);
-      run.early_words.push_back({watch_inst, words});
-    }
+    if (k % 2 == 0) run.early_verdicts.push_back(bench.rd(kRaVerdictLo));
   }
+  if (run.early_accepted) run.early_word = bench.shift_window(static_cast<uint32_t>(watch_inst));
   run.status = bench.rd(kStatus);
   run.run_cycles = bench.rd(kRunCycles);
   run.inst_fail = bench.rd(kInstFail);
@@ -458,8 +467,9 @@ struct RaReadout {
   uint32_t verdict_hi = 0;
   uint32_t retest_lo = 0;
   uint32_t retest_hi = 0;
-  std::vector<RepairWord> word;
-  std::vector<uint32_t> word3;
+  uint32_t chain_status = 0;         // read ahead of the CAPTURE below
+  std::vector<RepairWord> word;      // CAPTURE and SHIFT of every instance
+  std::vector<RaVerdict> latest;     // verdict of the latest pass
 };
 
 RaReadout read_ra(Bench& bench, Master via) {
@@ -469,11 +479,12 @@ RaReadout read_ra(Bench& bench, Master via) {
   out.verdict_hi = bench.rd(kRaVerdictHi, via);
   out.retest_lo = bench.rd(kRetestVerdictLo, via);
   out.retest_hi = bench.rd(kRetestVerdictHi, via);
+  out.chain_status = bench.rd(kChainStatus, via);
+  out.word = captured_words(*bench.h, via);
   for (int i = 0; i < bench.h->num_inst(); ++i) {
-    std::array<uint32_t, 3> words{};
-    for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kRepairWord + 4 * i + w, via);
-    out.word.push_back(word_from(words));
-    out.word3.push_back(bench.rd(kRepairWord + 4 * i + 3, via));
+    const uint32_t reg = (out.ra_status & kRaRetest) ? (i < 16 ? out.retest_lo : out.retest_hi)
+                                                     : (i < 16 ? out.verdict_lo : out.verdict_hi);
+    out.latest.push_back(static_cast<RaVerdict>(verdict_field(reg, i)));
   }
   return out;
 }
@@ -504,21 +515,21 @@ void check_pass(Bench& bench, const PassPrediction& p, const std::vector<RepairW
   }
 }
 
+// The captured word of every instance: the merged word where the latest verdict is
+// clean or repairable, the applied word elsewhere
 void check_words(Bench& bench, const PassPrediction& p, const std::vector<RepairWord>& seed,
                  const RaReadout& ra, const std::string& tag) {
   Harness& h = *bench.h;
   for (int i = 0; i < h.num_inst(); ++i) {
     const InstShape& shape = h.shape(i);
-    check(ra.word[i] == p.word[i], "%s inst %d: REPAIR_WORD %s, model %s", tag.c_str(), i,
-          text_of(ra.word[i]).c_str(), text_of(p.word[i]).c_str());
-    const uint32_t expected3 = static_cast<uint32_t>(p.verdict[i]) | (shape.spare_rows << 4) |
-                               (shape.spare_cols << 8);
-    check(ra.word3[i] == expected3, "%s inst %d: REPAIR_WORD word 3 0x%x, expected 0x%x", tag.c_str(), i,
-          ra.word3[i], expected3);
+    check(ra.word[i] == p.captured[i], "%s inst %d: captured word %s, model %s", tag.c_str(), i,
+          text_of(ra.word[i]).c_str(), text_of(p.captured[i]).c_str());
+    check(ra.latest[i] == p.verdict[i], "%s inst %d: latest verdict %s, model %s", tag.c_str(), i,
+          ra_verdict_name(ra.latest[i]), ra_verdict_name(p.verdict[i]));
     if (p.verdict[i] == RaVerdict::kRepairable) {
       const std::string problem = ra_word_problem(p.cells[i], shape.spare_rows, shape.spare_cols,
                                                   ra_shape_of(shape).seeded(seed[i]), ra.word[i]);
-      check(problem.empty(), "%s inst %d: REPAIR_WORD %s is no repair: %s", tag.c_str(), i,
+      check(problem.empty(), "%s inst %d: captured word %s is no repair: %s", tag.c_str(), i,
             text_of(ra.word[i]).c_str(), problem.c_str());
     }
   }
@@ -535,8 +546,11 @@ void check_fields_past(const RaReadout& ra, int inst_count, const std::string& t
   }
 }
 
-// Early reads during the search read "not run" and 0, or the final values
-void check_early(const PassRun& run, const PassPrediction& p, int inst_count, const std::string& tag) {
+// Early verdict reads during the search read "not run" or the final value. A CAPTURE
+// while RA_STATUS.valid is 0 takes the applied word, and one that may have met the
+// rise of valid takes either that or the merged word.
+void check_early(const PassRun& run, const PassPrediction& p, const std::vector<RepairWord>& seed, int inst_count,
+                 const std::string& tag) {
   for (uint32_t reg : run.early_verdicts) {
     for (int i = 0; i < inst_count; ++i) {
       const uint32_t seen = verdict_field(reg, i);
@@ -545,13 +559,17 @@ void check_early(const PassRun& run, const PassPrediction& p, int inst_count, co
             seen);
     }
   }
-  for (const auto& early : run.early_words) {
-    const auto final_words = words_of(p.word[early.first]);
-    for (int w = 0; w < 3; ++w) {
-      check(early.second[w] == 0 || early.second[w] == final_words[w],
-            "%s inst %d: REPAIR_WORD word %d 0x%08x read during the search, neither 0 nor final 0x%08x",
-            tag.c_str(), early.first, w, early.second[w], final_words[w]);
-    }
+  if (run.early_inst < 0) return;
+  const int i = run.early_inst;
+  check(run.early_accepted, "%s: CAPTURE right after done refused", tag.c_str());
+  if (!run.early_accepted) return;
+  if (run.early_valid) {
+    check(run.early_word == seed[i] || run.early_word == p.captured[i],
+          "%s inst %d: CAPTURE as RA_STATUS.valid rose took %s, neither the applied %s nor the merged %s",
+          tag.c_str(), i, text_of(run.early_word).c_str(), text_of(seed[i]).c_str(), text_of(p.captured[i]).c_str());
+  } else {
+    check(run.early_word == seed[i], "%s inst %d: CAPTURE during the search took %s, applied word %s", tag.c_str(), i,
+          text_of(run.early_word).c_str(), text_of(seed[i]).c_str());
   }
 }
 
@@ -585,6 +603,7 @@ struct Tally {
   std::map<std::string, int> verdicts;
   uint64_t max_valid_delay = 0;
   uint64_t searching_reads = 0;
+  int early_captures = 0;  // CAPTUREs that met no valid analysis
   int maps = 0;
 };
 
@@ -606,11 +625,8 @@ void ra_batch(uint64_t seed, int maps, Tally& tally, bool builtin_set) {
   check(!reference.refused && !reference.timeout, "clean pass refused or timed out");
   if (reference.refused || reference.timeout) return;
   const RaReadout clean_ra = read_ra(bench, Master::kApb);
-  for (uint32_t inst : {static_cast<uint32_t>(h.num_inst()), 31u}) {
-    for (uint32_t w = 0; w < 4; ++w) {
-      const uint32_t value = bench.rd(kRepairWord + 4 * inst + w);
-      check(value == 0, "REPAIR_WORD[%u] word %u past the instances reads 0x%x", inst, w, value);
-    }
+  for (uint32_t inst : {0u, 1u, static_cast<uint32_t>(h.num_inst()), 31u}) {
+    for (uint32_t w = 0; w < 4; ++w) expect_read_refused(h, kRepairWord + 4 * inst + w);
   }
   check_pass(bench, clean, bench.applied, clean_ra.verdict_lo, "clean");
   check_words(bench, clean, bench.applied, clean_ra, "clean");
@@ -634,6 +650,7 @@ void ra_batch(uint64_t seed, int maps, Tally& tally, bool builtin_set) {
     const size_t changes = bench.changes.size();
     PassRun run = run_pass(bench, mode, sel, limit, watch);
     tally.searching_reads += run.searching_reads;
+    tally.early_captures += run.early_accepted && !run.early_valid ? 1 : 0;
     check(!run.refused && !run.timeout, "%s: START refused or run timed out", tag.c_str());
     if (run.refused || run.timeout) return;
     check(run.ra_valid_cycle != 0, "%s: STATUS.ra_valid never rose", tag.c_str());
@@ -667,24 +684,22 @@ void ra_batch(uint64_t seed, int maps, Tally& tally, bool builtin_set) {
     }
     check_pass(bench, p, seed_words, ra.verdict_lo, tag + " " + master_name(via));
     check_words(bench, p, seed_words, ra, tag + " " + master_name(via));
-    check_early(run, p, h.num_inst(), tag);
+    check_early(run, p, seed_words, h.num_inst(), tag);
     check_fields_past(ra, h.num_inst(), tag);
     for (int i = 0; i < h.num_inst(); ++i) {
       if ((sel >> i) & 1u) tally.verdicts[ra_verdict_name(p.verdict[i])]++;
     }
 
     // CAPTURE and UPDATE apply what was read
-    std::vector<RepairWord> segments = bench.applied;
-    for (int i = 0; i < h.num_inst(); ++i) {
-      const uint32_t v = verdict_field(ra.verdict_lo, i);
-      if (v == 0 || v == 1) segments[i] = ra.word[i];
-    }
+    const std::vector<RepairWord> segments = ra.word;
     check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "%s: CAPTURE refused", tag.c_str());
     bench.wait_chain_idle();
     const uint32_t chain = bench.rd(kChainStatus);
-    check(chain == kChCaptured, "%s: CHAIN_STATUS 0x%x after CAPTURE, expected captured", tag.c_str(), chain);
+    check(chain == (kChCaptured | kChValid), "%s: CHAIN_STATUS 0x%x after CAPTURE, expected captured and valid",
+          tag.c_str(), chain);
     bench.update(segments, tag, via);
-    check(bench.rd(kChainStatus) == 0, "%s: CHAIN_STATUS not 0 after UPDATE", tag.c_str());
+    check(bench.rd(kChainStatus) == kChValid, "%s: CHAIN_STATUS 0x%x after UPDATE, expected valid only", tag.c_str(),
+          bench.rd(kChainStatus));
     tally.maps++;
   }
 }
@@ -695,9 +710,9 @@ void test_ra_maps(uint64_t first_seed, int batches, int maps) {
   std::string text;
   for (const auto& entry : tally.verdicts) text += " " + entry.first + " " + std::to_string(entry.second);
   note("%d maps, instance verdicts:%s, RA_STATUS.valid at most %llu cycles after done, "
-       "%llu reads saw searching",
+       "%llu reads saw searching, %d CAPTUREs during the search",
        tally.maps, text.c_str(), (unsigned long long)tally.max_valid_delay,
-       (unsigned long long)tally.searching_reads);
+       (unsigned long long)tally.searching_reads, tally.early_captures);
 }
 
 // START while the search of the previous run still runs: accepted, the old search is
@@ -778,15 +793,30 @@ void test_chain_commands() {
   Harness& h = *bench.h;
   Random random(201);
   const int n = h.num_inst();
-  const uint32_t shift_limit = static_cast<uint32_t>(n) * kSegmentBits + 8;
+  const uint32_t rotation = static_cast<uint32_t>(chain::rotation_shifts(chain_length(h)));
+  const uint32_t shift_limit = static_cast<uint32_t>(chain::rotation_busy(chain_length(h)));
 
-  // CAPTURE refused while RA_STATUS.valid is 0, after reset
+  // After reset the content is not valid, so UPDATE is refused. CAPTURE is accepted
+  // without valid analysis and every instance takes its applied word.
   check(bench.rd(kRaStatus) == 0, "RA_STATUS not 0 after reset");
-  check(bench.refused(kChainCtrl, kCapture), "CAPTURE accepted while RA_STATUS.valid is 0");
-  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS changed by a refused CAPTURE");
+  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS not 0 after reset");
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted while CHAIN_STATUS.valid is 0");
+  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS changed by a refused UPDATE");
+  check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE refused while RA_STATUS.valid is 0");
+  bench.wait_chain_idle();
+  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS 0x%x after CAPTURE without analysis",
+        bench.rd(kChainStatus));
+  for (int i = 0; i < n; ++i) {
+    const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
+    check(window == bench.applied[i], "segment %d after CAPTURE without analysis %s, applied %s", i,
+          text_of(window).c_str(), text_of(bench.applied[i]).c_str());
+  }
+  bench.update(bench.applied, "UPDATE after CAPTURE without analysis");
+  const uint32_t idle_status = kChValid | kChWindow;
+  check(bench.rd(kChainStatus) == idle_status, "CHAIN_STATUS 0x%x after UPDATE", bench.rd(kChainStatus));
 
   Analyzed a = analyze_map(bench, random);
-  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS not 0 before CAPTURE");
+  check(bench.rd(kChainStatus) == idle_status, "CHAIN_STATUS changed by the run");
 
   // Two or more command bits are refused, none set is accepted and does nothing
   for (uint32_t bits : {0x3u, 0x5u, 0x6u, 0x9u, 0xAu, 0xCu, 0x7u, 0xFu}) {
@@ -795,16 +825,16 @@ void test_chain_commands() {
   const size_t changes = bench.changes.size();
   bench.wr(kChainCtrl, 0);
   h.clock(10);
-  check(bench.rd(kChainStatus) == 0, "CHAIN_CTRL 0 did something");
+  check(bench.rd(kChainStatus) == idle_status, "CHAIN_CTRL 0 did something");
   check(bench.changes.size() == changes, "o_mem_repair changed on refused or empty commands");
 
   // CAPTURE loads merged words of clean and repairable instances, the applied word otherwise
   const uint64_t capture_at = bench.apb_write_at(kChainCtrl, kCapture);
   check(capture_at != 0, "CAPTURE refused");
   const uint64_t capture_idle = bench.wait_chain_idle();
-  check(capture_idle - capture_at <= 4 + 4, "CAPTURE busy until %llu cycles after the write",
+  check(capture_idle - capture_at <= chain::kCaptureBusy + 4, "CAPTURE busy until %llu cycles after the write",
         (unsigned long long)(capture_idle - capture_at));
-  check(bench.rd(kChainStatus) == kChCaptured, "CHAIN_STATUS after CAPTURE not captured only");
+  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS after CAPTURE not captured and valid");
 
   // SHIFT of every instance, with the busy time measured by back-to-back APB polls
   uint64_t longest = 0;
@@ -827,8 +857,8 @@ void test_chain_commands() {
     const uint64_t idle = bench.wait_chain_idle();
     longest = std::max(longest, idle - accepted);
     shortest = std::min(shortest, idle - accepted);
-    check(bench.rd(kChainStatus) == (kChCaptured | kChWindow),
-          "CHAIN_STATUS after SHIFT of %d not captured+window", i);
+    check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid),
+          "CHAIN_STATUS after SHIFT of %d not captured+window+valid", i);
     std::array<uint32_t, 3> words{};
     for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kChainWord + w);
     const RepairWord window = word_from(words);
@@ -838,8 +868,8 @@ void test_chain_commands() {
   // The polls end at most a few cycles after busy falls
   check(longest <= shift_limit + 6, "SHIFT busy up to %llu cycles, limit %u", (unsigned long long)longest,
         shift_limit);
-  check(shortest + 2 >= static_cast<uint64_t>(n) * kSegmentBits, "SHIFT busy only %llu cycles, expected %u",
-        (unsigned long long)shortest, n * kSegmentBits);
+  check(shortest >= rotation, "SHIFT busy only %llu cycles, a rotation is %u shifts", (unsigned long long)shortest,
+        rotation);
   note("SHIFT from the accepting APB write to the first idle poll: %llu to %llu cycles (limit %u)",
        (unsigned long long)shortest, (unsigned long long)longest, shift_limit);
 
@@ -872,8 +902,8 @@ void test_chain_commands() {
   const uint64_t replace_idle = bench.wait_chain_idle();
   check(replace_idle - replace_at <= shift_limit + 6, "REPLACE busy %llu cycles, limit %u",
         (unsigned long long)(replace_idle - replace_at), shift_limit);
-  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow),
-      "CHAIN_STATUS after REPLACE not captured+window");
+  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid),
+      "CHAIN_STATUS after REPLACE not captured+window+valid");
   for (uint32_t w = 0; w < 3; ++w)
     check(bench.rd(kChainWord + w) == replacement_words[w], "REPLACE changed window word %u", w);
 
@@ -888,7 +918,7 @@ void test_chain_commands() {
   check(bench.rd(kChainStatus) & kChWindow, "window bit clear after SHIFT");
   bench.wr(kChainCtrl, kCapture);
   bench.wait_chain_idle();
-  check(bench.rd(kChainStatus) == kChCaptured, "CAPTURE left the window bit set");
+  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CAPTURE left the window bit set");
   bench.wr(kChainInst, static_cast<uint32_t>(target));
   for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
   bench.wr(kChainCtrl, kReplace);
@@ -896,8 +926,8 @@ void test_chain_commands() {
 
   // UPDATE applies every segment in one cycle
   bench.update(segments, "UPDATE after REPLACE");
-  check(bench.rd(kChainStatus) == kChWindow, "CHAIN_STATUS after UPDATE 0x%x, expected window only",
-        bench.rd(kChainStatus));
+  check(bench.rd(kChainStatus) == (kChWindow | kChValid), "CHAIN_STATUS after UPDATE 0x%x, expected window and "
+        "valid", bench.rd(kChainStatus));
 
   // Chain commands refused while a run is busy
   bench.wr(kInstSel, h.all_inst_mask());
@@ -907,14 +937,14 @@ void test_chain_commands() {
   for (uint32_t command : {kCapture, kShift, kUpdate, kReplace})
     check(bench.refused(kChainCtrl, command), "chain command 0x%x accepted while a run is busy", command);
   check(h.busy(), "run ended before the refusals were checked");
-  check(bench.rd(kChainStatus) == kChWindow, "CHAIN_STATUS changed by refused commands in a run");
+  check(bench.rd(kChainStatus) == (kChWindow | kChValid), "CHAIN_STATUS changed by refused commands in a run");
 
   // Window and CHAIN_INST writes are performed during a run and clear the window bit
   bench.wr(kChainInst, 5);
   bench.wr(kChainWord, 0xABCD1234u);
   check(bench.rd(kChainInst) == 5 && bench.rd(kChainWord) == 0xABCD1234u,
       "window writes in a run not performed");
-  check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS 0x%x after window writes in a run",
+  check(bench.rd(kChainStatus) == kChValid, "CHAIN_STATUS 0x%x after window writes in a run",
       bench.rd(kChainStatus));
   check(h.busy(), "run ended before the window writes were checked");
   bench.wr(kCtrl, kAbort);
@@ -965,12 +995,26 @@ void test_chain_core_reset() {
   bench.check_applied("after core reset");
   check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS not 0 after core reset");
   check(bench.rd(kRaStatus) == 0, "RA_STATUS not 0 after core reset");
-  check(bench.refused(kChainCtrl, kCapture), "CAPTURE accepted after core reset");
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after core reset");
   for (int i = 0; i < n; ++i) {
     const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
     check(window == RepairWord{}, "segment %d after core reset %s, expected 0", i, text_of(window).c_str());
   }
+  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after SHIFTs that followed a core reset");
   check(bench.changes.size() == changes, "o_mem_repair changed by SHIFTs after the core reset");
+
+  // CAPTURE without valid analysis rebuilds the chain from the applied words
+  check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE after core reset refused");
+  bench.wait_chain_idle();
+  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS 0x%x after CAPTURE",
+        bench.rd(kChainStatus));
+  for (int i = 0; i < n; ++i) {
+    const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
+    check(window == bench.applied[i], "segment %d after CAPTURE %s, applied %s", i, text_of(window).c_str(),
+          text_of(bench.applied[i]).c_str());
+  }
+  bench.update(bench.applied, "UPDATE after the core reset and CAPTURE");
+  check(bench.changes.size() == changes, "o_mem_repair changed by the UPDATE of the applied words");
 }
 
 // A TAP reset alone during a chain command disturbs nothing in the core
@@ -992,9 +1036,9 @@ void test_chain_tap_reset() {
   h.clock(30);
   h.set_trst_n(true);
   const uint64_t idle = bench.wait_chain_idle();
-  check(idle - accepted <= static_cast<uint64_t>(n) * kSegmentBits + 8 + 6, "SHIFT took %llu cycles",
+  check(idle - accepted <= chain::rotation_busy(chain_length(h)) + 6, "SHIFT took %llu cycles",
         (unsigned long long)(idle - accepted));
-  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow), "CHAIN_STATUS after SHIFT with a TAP reset");
+  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid), "CHAIN_STATUS after SHIFT with a TAP reset");
   std::array<uint32_t, 3> words{};
   for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kChainWord + w);
   check(word_from(words) == a.p.captured[1], "window after SHIFT with a TAP reset %s, expected %s",
@@ -1143,8 +1187,8 @@ void check_retest_run(Bench& bench, const RetestPrediction& r, uint32_t mode, ui
   check_pass(bench, r.retest, r.test.captured, ra.retest_lo, tag + " retest pass");
   check_words(bench, r.retest, r.test.captured, ra, tag + " retest pass");
   check_fields_past(ra, h.num_inst(), tag);
-  const uint32_t chain = bench.rd(kChainStatus, via);
-  check(chain == 0, "%s: CHAIN_STATUS 0x%x after the retest run", tag.c_str(), chain);
+  check(ra.chain_status == kChValid, "%s: CHAIN_STATUS 0x%x after the retest run, expected valid only", tag.c_str(),
+        ra.chain_status);
 }
 
 void test_retest_maps(uint64_t first_seed, int batches, int maps) {
@@ -1430,8 +1474,10 @@ void test_resets() {
   h.set_rst_n(true);
   const size_t first = h.apb().post({false, kRaStatus});
   h.apb().post({false, kRaVerdictLo});
-  h.apb().post({false, kRepairWord + 4});
+  h.apb().post({false, kChainStatus});
   h.apb().post({false, kStatus});
+  h.apb().post({true, kChainCtrl, kUpdate});
+  h.apb().post({false, kRepairWord + 4});
   h.apb().post({true, kChainCtrl, kCapture});
   h.apb().wait_idle();
   const auto& results = h.apb().results();
@@ -1440,11 +1486,20 @@ void test_resets() {
   check(!results[first + 1].slverr && results[first + 1].rdata == 0xFFFFFFFFu,
         "first RA_VERDICT_LO read after i_rst_n: 0x%x", results[first + 1].rdata);
   check(!results[first + 2].slverr && results[first + 2].rdata == 0,
-        "first REPAIR_WORD read after i_rst_n: 0x%x", results[first + 2].rdata);
+        "first CHAIN_STATUS read after i_rst_n: 0x%x", results[first + 2].rdata);
   check(!results[first + 3].slverr && (results[first + 3].rdata & kStRepairValid)
         && !(results[first + 3].rdata & kStFuseBusy), "first STATUS read after i_rst_n 0x%08x",
         results[first + 3].rdata);
-  check(results[first + 4].slverr, "CAPTURE accepted right after i_rst_n");
+  check(results[first + 4].slverr, "UPDATE accepted right after i_rst_n");
+  check(results[first + 5].slverr && results[first + 5].rdata == 0, "read of the former REPAIR_WORD range not "
+        "refused");
+  check(results[first + 6].done && !results[first + 6].slverr, "CAPTURE right after i_rst_n refused");
+  bench.wait_chain_idle();
+  for (int i = 0; i < n; ++i) {
+    const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
+    check(window == bench.applied[i], "segment %d captured right after i_rst_n %s, applied %s", i,
+          text_of(window).c_str(), text_of(bench.applied[i]).c_str());
+  }
   bench.check_applied("after the first access after i_rst_n");
   check(bench.changes.size() == changes, "o_mem_repair changed after i_rst_n");
   mismatches = 0;

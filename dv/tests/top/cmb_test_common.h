@@ -23,6 +23,7 @@
 #include <vector>
 
 #include "Vcmb_tb_top.h"
+#include "cmb_chain_model.h"
 #include "cmb_harness.h"
 #include "cmb_ref_model.h"
 #include "verilated.h"
@@ -74,9 +75,9 @@ constexpr uint32_t kRomStatus = 0x0E0;
 constexpr uint32_t kMisrPoly = 0x0E1;
 constexpr uint32_t kRomSig = 0x0E8;
 constexpr uint32_t kRomExp = 0x0EC;
-constexpr uint32_t kRepairWord = 0x200;
+constexpr uint32_t kRepairWord = 0x200;  // unmapped, repair words are read through the chain
 
-constexpr uint32_t kIdValue = 0x434D4201;
+constexpr uint32_t kIdValue = 0x434D4210;
 constexpr uint32_t kIdcode = 0x0C3B5001;
 
 // CTRL commands
@@ -473,8 +474,8 @@ inline void expect_write_refused(Harness& h, uint32_t addr, uint32_t data, const
 }
 inline void expect_read_refused(Harness& h, uint32_t addr) { expect_read_refused(h, h.master, addr); }
 
-// REPAIR WORD REGISTERS
-// Three words per instance, REPAIR_W bits in all
+// REPAIR WORDS
+// Three register words, REPAIR_W bits in all
 inline std::array<uint32_t, 3> words_of(const RepairWord& word) {
   const Bits packed = word.packed();
   return {static_cast<uint32_t>(packed.w[0]), static_cast<uint32_t>(packed.w[0] >> 32),
@@ -486,6 +487,160 @@ inline RepairWord word_from(const std::array<uint32_t, 3>& words) {
   packed.w[0] = uint64_t(words[0]) | (uint64_t(words[1]) << 32);
   packed.w[1] = words[2] & 0x3FFFFFFFu;
   return RepairWord::from_packed(packed);
+}
+
+// REPAIR CHAIN
+constexpr uint32_t kChainShift = 1u << 1;
+constexpr uint32_t kChainUpdate = 1u << 2;
+constexpr uint32_t kChainReplace = 1u << 3;
+constexpr uint32_t kChainBusy = 1u << 0;
+constexpr uint32_t kChainWindow = 1u << 1;
+constexpr uint32_t kChainCaptured = 1u << 2;
+constexpr uint32_t kChainValid = 1u << 3;
+
+inline std::vector<chain::Spares> chain_spares(Harness& h) {
+  std::vector<chain::Spares> spares;
+  for (int i = 0; i < h.num_inst(); ++i) spares.push_back(chain::spares_of(h.shape(i)));
+  return spares;
+}
+
+inline uint32_t chain_length(Harness& h) { return chain::chain_length(chain_spares(h)); }
+inline uint32_t segment_bits(Harness& h, int inst) { return chain::segment_length(chain::spares_of(h.shape(inst))); }
+
+// Busy cycles that the specification allows a command
+inline uint64_t chain_busy_bound(Harness& h, uint32_t command) {
+  if (command == kChainShift || command == kChainReplace) return chain::rotation_busy(chain_length(h));
+  return command == kCapture ? chain::kCaptureBusy : chain::kUpdateBusy;
+}
+
+inline const char* chain_command_name(uint32_t command) {
+  switch (command) {
+    case kCapture: return "CAPTURE";
+    case kChainShift: return "SHIFT";
+    case kChainUpdate: return "UPDATE";
+    case kChainReplace: return "REPLACE";
+    default: return "CHAIN_CTRL";
+  }
+}
+
+inline void write_window(Harness& h, Master via, const RepairWord& word) {
+  const std::array<uint32_t, 3> words = words_of(word);
+  for (uint32_t w = 0; w < 3; ++w) write_ok(h, via, kChainWord + w, words[w]);
+}
+
+inline RepairWord read_window(Harness& h, Master via = Master::kApb) {
+  std::array<uint32_t, 3> words{};
+  for (uint32_t w = 0; w < 3; ++w) words[w] = read_ok(h, via, kChainWord + w);
+  return word_from(words);
+}
+
+// One CHAIN_CTRL write, then CHAIN_STATUS polled until busy is clear. Over APB the
+// polls run back to back, so busy is bracketed within a poll: it was still high at
+// the setup cycle of the last poll that saw it (less one cycle for a registered
+// read), and it was low at the end of the first poll that did not.
+struct ChainCommand {
+  bool accepted = false;
+  bool timeout = false;
+  bool exact = false;           // APB, cycles below are set
+  uint64_t accepted_cycle = 0;  // PREADY of the write
+  uint64_t last_busy = 0;       // setup cycle of the last poll that saw busy, 0 if none
+  uint64_t idle = 0;            // end cycle of the first poll that saw busy clear
+  uint32_t status = 0;          // CHAIN_STATUS read by that poll
+
+  uint64_t busy_at_least() const {
+    return last_busy > accepted_cycle + 1 ? last_busy - accepted_cycle - 1 : 0;
+  }
+  uint64_t busy_at_most() const { return idle > accepted_cycle ? idle - accepted_cycle : 0; }
+};
+
+inline ChainCommand chain_command(Harness& h, uint32_t command, Master via = Master::kApb) {
+  ChainCommand result;
+  const uint64_t limit = 4 * chain_busy_bound(h, kChainShift) + 2000;
+  if (via == Master::kApb) {
+    const size_t index = h.apb().post({true, kChainCtrl, command});
+    h.apb().wait_idle();
+    const ApbBfm::Transfer write = h.apb().results()[index];
+    result.accepted = write.done && !write.slverr && !write.timeout;
+    if (!result.accepted) return result;
+    result.exact = true;
+    result.accepted_cycle = write.end_cycle;
+    for (;;) {
+      const size_t poll = h.apb().post({false, kChainStatus});
+      h.apb().wait_idle();
+      const ApbBfm::Transfer& read = h.apb().results()[poll];
+      if (read.done && !read.slverr && !(read.rdata & kChainBusy)) {
+        result.idle = read.end_cycle;
+        result.status = read.rdata;
+        return result;
+      }
+      if (read.done && !read.slverr) result.last_busy = read.setup_cycle;
+      if (h.cycle() > result.accepted_cycle + limit) {
+        result.timeout = true;
+        return result;
+      }
+    }
+  }
+  result.accepted = h.reg(via, true, kChainCtrl, command).ok();
+  if (!result.accepted) return result;
+  const uint64_t start = h.cycle();
+  for (;;) {
+    const RegResult read = h.reg(via, false, kChainStatus);
+    if (read.ok() && !(read.rdata & kChainBusy)) {
+      result.status = read.rdata;
+      return result;
+    }
+    if (h.cycle() > start + limit) {
+      result.timeout = true;
+      return result;
+    }
+  }
+}
+
+// The command accepted and busy within the specification's bound
+inline ChainCommand chain_run(Harness& h, uint32_t command, const std::string& when,
+                              Master via = Master::kApb) {
+  const ChainCommand result = chain_command(h, command, via);
+  const char* name = chain_command_name(command);
+  check(result.accepted, "%s: %s via %s refused", when.c_str(), name, master_name(via));
+  check(!result.timeout, "%s: CHAIN_STATUS.busy still set long after %s", when.c_str(), name);
+  const uint64_t bound = chain_busy_bound(h, command);
+  check(!result.exact || result.busy_at_least() <= bound, "%s: %s busy at least %llu cycles, bound %llu",
+        when.c_str(), name, static_cast<unsigned long long>(result.busy_at_least()),
+        static_cast<unsigned long long>(bound));
+  return result;
+}
+
+// SHIFT of one instance, the window it leaves
+inline RepairWord chain_shift(Harness& h, uint32_t inst, Master via = Master::kApb) {
+  write_ok(h, via, kChainInst, inst);
+  chain_run(h, kChainShift, "SHIFT of instance " + std::to_string(inst), via);
+  return read_window(h, via);
+}
+
+inline void chain_replace(Harness& h, uint32_t inst, const RepairWord& word, Master via = Master::kApb) {
+  write_ok(h, via, kChainInst, inst);
+  write_window(h, via, word);
+  chain_run(h, kChainReplace, "REPLACE of instance " + std::to_string(inst), via);
+}
+
+// Every segment, one SHIFT each
+inline std::vector<RepairWord> chain_segments(Harness& h, Master via = Master::kApb) {
+  std::vector<RepairWord> words;
+  for (int i = 0; i < h.num_inst(); ++i) words.push_back(chain_shift(h, static_cast<uint32_t>(i), via));
+  return words;
+}
+
+// Repair words through CAPTURE and a SHIFT per instance: the merged word of an
+// instance whose latest verdict is clean or repairable while RA_STATUS.valid is
+// set, the applied word otherwise
+inline std::vector<RepairWord> captured_words(Harness& h, Master via = Master::kApb) {
+  chain_run(h, kCapture, "CAPTURE to read the repair words", via);
+  return chain_segments(h, via);
+}
+
+inline RepairWord captured_word(Harness& h, int inst, Master via = Master::kApb) {
+  chain_run(h, kCapture, "CAPTURE to read a repair word", via);
+  return chain_shift(h, static_cast<uint32_t>(inst), via);
 }
 
 // MODEL

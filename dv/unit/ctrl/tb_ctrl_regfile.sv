@@ -361,7 +361,7 @@ module tb_ctrl_regfile;
     do_reset();
 
     begin_case("reset values");
-    expect_read(REG_ID, 32'h434D_4201, "ID");
+    expect_read(REG_ID, 32'h434D_4210, "ID");
     expect_read(REG_BUILD, {
                 12'd0,
                 cmb_cfg_pkg::HAS_APB,
@@ -408,7 +408,7 @@ module tb_ctrl_regfile;
     expect_write(REG_STATUS, 32'h0, 1'b1, "STATUS");
     expect_write(REG_RUN_CYCLES, 32'h0, 1'b1, "RUN_CYCLES");
     expect_write(REG_FAIL_COUNT, 32'h0, 1'b1, "FAIL_COUNT");
-    expect_read(REG_ID, 32'h434D_4201, "ID after refused write");
+    expect_read(REG_ID, 32'h434D_4210, "ID after refused write");
     pc = 6'd45;
     stack_depth = 3'd4;
     expect_read(REG_PC, 32'h0000_042D, "PC and stack depth");
@@ -681,7 +681,7 @@ module tb_ctrl_regfile;
 
     begin_case("APB read, write, strobe and unmapped errors");
     apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
-    check(!err && value == 32'h434D_4201, $sformatf("APB ID read 0x%08x", value));
+    check(!err && value == 32'h434D_4210, $sformatf("APB ID read 0x%08x", value));
     apb_xfer(1'b1, 12'h014, 32'h3, 4'hF, value, err);
     check(!err, "APB INST_SEL write");
     check(p_inst_sel == N'(3), "INST_SEL written over APB");
