@@ -31,6 +31,9 @@ rtl/repair/cmb_ra_reduce.sv
 rtl/repair/cmb_ra_store.sv
 rtl/repair/cmb_ra_search.sv
 rtl/repair/cmb_ra.sv
+rtl/repair/cmb_repair_seg.sv
+rtl/repair/cmb_chain_tree.sv
+rtl/repair/cmb_chain_ctrl.sv
 rtl/repair/cmb_repair_ctrl.sv
 rtl/repair/cmb_fuse_pkg.sv
 rtl/repair/cmb_fuse_port.sv
@@ -40,3 +43,4 @@ rtl/repair/cmb_fuse_ctrl.sv
 rtl/rom/cmb_rom_wrap.sv
 rtl/rom/cmb_rom_ctrl.sv
 rtl/cmb_top.sv
+rtl/cmb_pnr_top.sv

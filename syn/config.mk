@@ -18,6 +18,17 @@ export VERILOG_TOP_PARAMS = INST_IDX $(strip $(INST))
 endif
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
+# Slack per corner and clock, and the routed nets, for scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(REPO_DIR)/scripts/pnr_timing.tcl
+
+# MACROS
+# The layout top of the pnr build carries one fakeram macro per instance.
+PNR_MACROS = fakeram7_256x32 fakeram7_64x21 fakeram7_128x64 fakeram7_2048x39
+ifeq ($(DESIGN_NAME),cmb_pnr_top)
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+endif
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+# Slack in the reports is rounded to 0.01 ps
+TOLERANCE_PS = 0.011
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def read_metrics(path, keys):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    missing = [key for key in keys if key not in metrics]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return metrics
+
+
+# FINAL TIMING REPORT
+# Sections start with a line of '=', a title line and a line of '-'.
+def report_sections(text, path):
+    sections = {}
+    lines = text.splitlines()
+    for index, line in enumerate(lines[:-2]):
+        if line.startswith("=====") and lines[index + 2].startswith("-----"):
+            title = lines[index + 1].strip()
+            body = []
+            for next_line in lines[index + 3:]:
+                if next_line.startswith("====="):
+                    break
+                body.append(next_line)
+            sections[title] = body
+    if not sections:
+        raise ReportError(f"{path}: no sections")
+    return sections
+
+
+# One path per path group: its group, the corner where there are several, and its slack
+def worst_paths(body, title, path):
+    paths = {}
+    group = None
+    corner = None
+    for line in body:
+        match = re.match(r"\s*Path Group:\s*(\S+)\s*$", line)
+        if match:
+            group = match.group(1)
+            corner = None
+            continue
+        match = re.match(r"\s*Corner:\s*(\S+)\s*$", line)
+        if match:
+            corner = match.group(1)
+            continue
+        match = re.match(r"\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$", line)
+        if match:
+            if group is None:
+                raise ReportError(f"{path}: slack without a path group in '{title}'")
+            paths[group] = (float(match.group(1)), corner)
+            group = None
+    if not paths and not any("No paths found" in line for line in body):
+        raise ReportError(f"{path}: no path in '{title}'")
+    return paths
+
+
+# PER-CORNER REPORT
+# The stock reports give each clock's worst path over all corners only, so
+# scripts/pnr_timing.tcl writes this one at the end of the flow
+# (POST_FINAL_REPORT_TCL).
+def corner_timing(text, path):
+    slack = {}
+    nets = None
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"slack (\S+) (\S+) (setup|hold) (-?\d+\.\d+|none)", line.strip())
+        if match:
+            corner, clock, check, value = match.groups()
+            slack[(corner, clock, check)] = None if value == "none" else float(value)
+            continue
+        match = re.fullmatch(r"nets routed (\d+) unrouted (\d+)", line.strip())
+        if match:
+            nets = (int(match.group(1)), int(match.group(2)))
+            continue
+        raise ReportError(f"{path}: unparsed line '{line}'")
+    if not slack or nets is None:
+        raise ReportError(f"{path}: no slack or net lines")
+    return slack, nets
+
+
+# ROUTER DRC REPORT
+# Each violation is a type line, a source line and a box line
+def drc_count(text, path):
+    count = 0
+    for line in text.splitlines():
+        stripped = line.strip()
+        if stripped.startswith("violation type:"):
+            count += 1
+        elif stripped and not (stripped.startswith("srcs:") or stripped.startswith("bbox =")):
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    return count
+
+
+def summarize(work_home, platform, nickname, variant):
+    reports = work_home / "reports" / platform / nickname / variant
+    logs = work_home / "logs" / platform / nickname / variant
+    failures = []
+
+    finish = read_metrics(logs / "6_report.json", [
+        "finish__design__instance__area", "finish__design__instance__utilization",
+        "finish__design__core__area", "finish__timing__setup__ws", "finish__timing__hold__ws"])
+    route = read_metrics(logs / "5_2_route.json",
+                         ["detailedroute__route__net", "detailedroute__route__drc_errors"])
+
+    finish_path = reports / "6_finish.rpt"
+    sections = report_sections(read_text(finish_path), finish_path)
+    worst = {}
+    for check, delay in (("setup", "max"), ("hold", "min")):
+        title = f"finish report_checks -path_delay {delay}"
+        if title not in sections:
+            raise ReportError(f"{finish_path}: no section '{title}'")
+        worst[check] = worst_paths(sections[title], title, finish_path)
+
+    corner_path = reports / "6_corner_timing.rpt"
+    slack, (routed, unrouted) = corner_timing(read_text(corner_path), corner_path)
+    drc_path = reports / "5_route_drc.rpt"
+    drc = drc_count(read_text(drc_path), drc_path)
+
+    corners = sorted({key[0] for key in slack}, key=lambda name: (name != "WC", name))
+    clocks = sorted({key[1] for key in slack})
+
+    print(f"== {variant}")
+    print(f"cell area {finish['finish__design__instance__area']:.1f} um^2 in a core of "
+          f"{finish['finish__design__core__area']:.1f} um^2, utilization "
+          f"{100 * finish['finish__design__instance__utilization']:.1f} %")
+    print(f"{'clock':<12} {'corner':<8} {'setup ps':>10} {'hold ps':>10}")
+    for clock in clocks:
+        for corner in corners:
+            values = []
+            for check in ("setup", "hold"):
+                if (corner, clock, check) not in slack:
+                    raise ReportError(f"{corner_path}: no {check} line for {corner} {clock}")
+                value = slack[(corner, clock, check)]
+                values.append("none" if value is None else f"{value:.2f}")
+                if value is not None and value < 0:
+                    failures.append(f"{check} slack {value:.2f} ps at {corner} on {clock}")
+            print(f"{clock:<12} {corner:<8} {values[0]:>10} {values[1]:>10}")
+
+    # The worst path of each clock in the final report must be the worst corner's
+    for check in ("setup", "hold"):
+        for group, (value, corner) in worst[check].items():
+            if group not in clocks:
+                print(f"path group {group}: worst {check} slack {value:.2f} ps"
+                      + (f" at {corner}" if corner else ""))
+                if value < 0:
+                    failures.append(f"{check} slack {value:.2f} ps in path group {group}")
+                continue
+            timed = [slack[(name, group, check)] for name in corners
+                     if slack[(name, group, check)] is not None]
+            if not timed or abs(min(timed) - value) > TOLERANCE_PS:
+                raise ReportError(f"{finish_path}: worst {check} slack of {group} is {value:.2f} "
+                                  f"ps, {corner_path} gives {min(timed) if timed else 'none'}")
+    for check in ("setup", "hold"):
+        value = finish[f"finish__timing__{check}__ws"]
+        if value < 0:
+            failures.append(f"worst {check} slack {value:.2f} ps in 6_report.json")
+
+    if drc != route["detailedroute__route__drc_errors"]:
+        raise ReportError(f"{drc_path} lists {drc} violations, 5_2_route.json "
+                          f"{route['detailedroute__route__drc_errors']}")
+    print(f"DRC violations {drc}")
+    print(f"nets {route['detailedroute__route__net']}, signal nets routed {routed}, "
+          f"unrouted {unrouted}")
+    if drc:
+        failures.append(f"{drc} DRC violations")
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Summarize and check the layout reports of OpenROAD flow runs.")
+    parser.add_argument("work_home", type=Path)
+    parser.add_argument("variants", nargs="+")
+    parser.add_argument("--nickname", default="cmb_pnr")
+    parser.add_argument("--platform", default="asap7")
+    arguments = parser.parse_args()
+
+    status = 0
+    for variant in arguments.variants:
+        try:
+            failures = summarize(arguments.work_home, arguments.platform, arguments.nickname,
+                                 variant)
+        except ReportError as error:
+            print(f"FAIL {variant}: {error}")
+            status = 1
+            continue
+        for failure in failures:
+            print(f"FAIL {variant}: {failure}")
+        if failures:
+            status = 1
+        else:
+            print(f"PASS {variant}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
