@@ -51,7 +51,37 @@ module cmb_cover;
   cover property (@(posedge cmb_tb_top.i_clk)
     cmb_tb_top.u_top.g_diag.u_collector.stopped_r && cmb_tb_top.u_top.g_diag.u_collector.i_abort);
 
+  // REPAIR CHAIN
+  c_chain_replace :
+  cover property (@(posedge cmb_tb_top.i_clk) cmb_tb_top.u_top.g_repair.u_chain_ctrl.rotation_done
+    && cmb_tb_top.u_top.g_repair.u_chain_ctrl.host_r
+    && cmb_tb_top.u_top.g_repair.u_chain_ctrl.subst_r);
+
+  c_chain_collect :
+  cover property (@(posedge cmb_tb_top.i_clk) cmb_tb_top.u_top.g_repair.u_chain_ctrl.window_load);
+
+  // Refused for the missing contents alone, with the chain and the run idle
+  logic update_alone;
+
+  assign update_alone = cmb_tb_top.u_top.g_repair.u_repair_ctrl.chain_cmd_write
+    && (cmb_tb_top.u_top.g_repair.u_repair_ctrl.chain_cmd == (1 << CHAIN_UPDATE));
+
+  c_chain_update_invalid :
+  cover property (@(posedge cmb_tb_top.i_clk) update_alone
+    && !cmb_tb_top.u_top.g_repair.u_repair_ctrl.i_chain_valid
+    && !cmb_tb_top.u_top.g_repair.u_repair_ctrl.i_run_busy
+    && !cmb_tb_top.u_top.g_repair.u_repair_ctrl.i_fuse_busy
+    && !cmb_tb_top.u_top.g_repair.u_repair_ctrl.o_chain_busy);
+
   // FUSES
+  c_fuse_rotation_load :
+  cover property (@(posedge cmb_tb_top.i_clk) cmb_tb_top.u_top.g_repair.u_chain_ctrl.replace_now
+    && !cmb_tb_top.u_top.g_repair.u_chain_ctrl.host_r);
+
+  c_fuse_rotation_program :
+  cover property (@(posedge cmb_tb_top.i_clk) cmb_tb_top.u_top.g_repair.u_chain_ctrl.o_fuse_at
+    && !cmb_tb_top.u_top.g_repair.u_chain_ctrl.subst_r);
+
   c_fuse_pulse_cut :
   cover property (@(posedge cmb_tb_top.i_clk) cmb_tb_top.u_top.g_repair.u_fuse_ctrl.u_port.active_r
     && cmb_tb_top.u_top.g_repair.u_fuse_ctrl.u_port.pgm_r && !cmb_tb_top.u_top.core_rst_n);
