@@ -82,7 +82,7 @@ module cmb_regfile
     output status_reg_t o_status
 );
 
-  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_4201;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_4210;
   localparam int unsigned IRQ_W = 4;
   localparam int unsigned UCODE_HI_W = INSTR_W - REG_DATA_W;
 
