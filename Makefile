@@ -25,27 +25,34 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 # same file list. A variant name maps to its parameter, no-repair to HAS_REPAIR.
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
-SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra test-model test-top test-top-model test-lean \
+SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse test-model test-top test-top-model test-lean \
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
-	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair \
-	$(addprefix test-option-,$(VARIANTS))
+	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-pnr \
+	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
+	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS))
 
 .PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
-	mutant-fabric mutant-wrap mutant-ra mutant-repair mutant-fuse mutant-rom mutant-diag clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+	mutant-fabric mutant-wrap mutant-ra mutant-repair mutant-chain mutant-fuse mutant-rom mutant-diag clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
 	$(SUITES)
 
 all: lint elab test
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-default-,$(VARIANTS))
-	@echo "lint: $(words $(BUILDS)) builds and $(words $(VARIANTS)) variants clean"
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-default-,$(VARIANTS)) lint-pnr-top
+	@echo "lint: $(words $(BUILDS)) builds, $(words $(VARIANTS)) variants and the layout top clean"
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/cmb_$*.f
 	$(SLANG) -q --top cmb_top -f rtl/cmb_$*.f
+
+# The layout top with the behavioral models of its fakeram macros
+.PHONY: lint-pnr-top
+lint-pnr-top:
+	$(VERILATOR) --lint-only -Wall --top-module cmb_pnr_top -f dv/tb/pnr/cmb_pnr_tb.f
+	$(SLANG) -q --top cmb_pnr_top -f dv/tb/pnr/cmb_pnr_tb.f
 
 $(addprefix lint-default-,$(VARIANTS)): lint-default-%:
 	$(VERILATOR) $(VFLAGS_LINT) -G$(call variant_param,$*)=0 -f rtl/cmb_default.f
@@ -89,13 +96,13 @@ TEST_DIR := $(abspath $(BUILD_DIR))/test
 # to build leaves no output, which the summary counts as a failure.
 test:
 	@mkdir -p $(TEST_DIR)
-	@rm -f $(TEST_DIR)/*.out
+	@rm -rf $(TEST_DIR)/*.out $(TEST_DIR)/coverage
 	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(SUITES)
 	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
 
-unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra: unit-%:
+unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse: unit-%:
 	@mkdir -p $(TEST_DIR)
 	@$(call UNIT_MAKE,$*) > $(TEST_DIR)/$@.out 2>&1; status=$$?; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
@@ -108,16 +115,28 @@ VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
 TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign/*.h)
 # The model's make joins the caller's job pool (no -j of its own), and smaller
-# output files compile in parallel and keep a mutant's recompile small.
+# output files compile in parallel and keep a mutant's recompile small. Loops
+# of up to 256 passes are unrolled, among them the 144-bit byte mask of every
+# wrapper, which makes the 32-instance campaign model run a sixth faster.
 TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
-	--no-timing --output-split 4000 --top-module cmb_tb_top --prefix Vcmb_tb_top
+	--no-timing --output-split 4000 --unroll-count 256 --top-module cmb_tb_top --prefix Vcmb_tb_top
 TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
 	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
 TB_LINK  := -pthread -latomic
 
-# scripts/coverage.sh adds the coverage options and the dump hook here
-TB_FLAGS += $(COVERAGE_FLAGS)
-TB_CPP   += $(COVERAGE_CPP)
+# Coverage counters are built into the models of the default build and of the
+# layout top for every run, so that make coverage reads the counts of the test
+# suites instead of building and running them a second time. The cover points
+# name the default harness hierarchy. A line counter inside a function makes
+# its call in a $$past argument look like a side effect to Verilator, which only
+# the coverage build reports.
+COVERAGE_MODELS    ?= cmb_default cmb_pnr_tb
+COVER_POINT_MODELS ?= cmb_default
+coverage_sv    = $(if $(filter $(1),$(COVERAGE_MODELS)),dv/coverage/cmb_cov_dump.sv \
+  $(if $(filter $(1),$(COVER_POINT_MODELS)),dv/coverage/cmb_cover.sv))
+coverage_flags = $(if $(filter $(1),$(COVERAGE_MODELS)),--coverage-line --coverage-user -Wno-SIDEEFFECT \
+  $(call coverage_sv,$(1)))
+coverage_cpp   = $(if $(filter $(1),$(COVERAGE_MODELS)),dv/coverage/cmb_cov_dump.cpp)
 
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 
@@ -131,13 +150,25 @@ O2_MODELS := cmb_default cmb_campaign
 model_cflags = $(if $(filter $(1),$(O2_MODELS)),-CFLAGS "-O2",\
   -CFLAGS "-Og" -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
 
+# Testbench top of a model, where it is not dv/tb/cmb_tb_top.sv
+tb_top = $(or $(TB_TOP_$(1)),dv/tb/cmb_tb_top.sv)
+
+# A model's options are kept in a file that is rewritten only when they change,
+# so that a change of options rebuilds the model
+string_eq = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+write_if_changed = $(shell mkdir -p $(dir $(1)))$(if \
+  $(call string_eq,$(strip $(2)),$(strip $(file <$(1)))),,$(file >$(1),$(strip $(2))))
+model_options = $(TB_FLAGS) $(2) $(call model_cflags,$(1)) $(call coverage_flags,$(1))
+
 # tb_model(name, file list, Verilator options), defined once per name, with the
 # objects of the harness and test sources compiled against that model's headers
 define tb_model
-$(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) dv/tb/cmb_tb_top.sv $(filter $(BUILD_DIR)/%,$(2))
+$(call write_if_changed,$(BUILD_DIR)/tb/model_$(1).options,$(call model_options,$(1),$(3)))
+$(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) $(call tb_top,$(1)) $(filter $(BUILD_DIR)/%,$(2)) \
+  $(BUILD_DIR)/tb/model_$(1).options $(call coverage_sv,$(1))
 	@mkdir -p $(BUILD_DIR)/tb/model_$(1)
-	+$(VERILATOR) $(TB_FLAGS) $(3) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) dv/tb/cmb_tb_top.sv \
-	  $(call model_cflags,$(1)) > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
+	+$(VERILATOR) $(call model_options,$(1),$(3)) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) $(call tb_top,$(1)) \
+	  > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/tb/model_$(1).build.log; echo "BUILD FAILED model_$(1)"; exit 1; }
 
 $(BUILD_DIR)/tb/model_$(1)/obj/%.o: %.cpp $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a $(TB_HDR)
@@ -147,7 +178,7 @@ $(BUILD_DIR)/tb/model_$(1)/obj/%.o: %.cpp $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top
 	  || { tail -n 30 $$@.log; echo "BUILD FAILED $$@"; exit 1; }
 endef
 
-tb_objects = $(patsubst %.cpp,$(BUILD_DIR)/tb/model_$(1)/obj/%.o,$(TB_CPP) $(2))
+tb_objects = $(patsubst %.cpp,$(BUILD_DIR)/tb/model_$(1)/obj/%.o,$(TB_CPP) $(call coverage_cpp,$(1)) $(2))
 
 # tb_rule(binary, file list, test sources[, Verilator options])
 TB_BINARIES :=
@@ -165,11 +196,15 @@ endef
 
 $(eval $(call tb_rule,top_default,rtl/cmb_default.f,dv/tests/top/cmb_top_test.cpp))
 
-# run_suite(suite, binary, arguments)
+# run_suite(suite, binary, arguments). The coverage counts of a run go to
+# $(TEST_DIR)/coverage/<suite>, with the name of its binary written last.
 define run_suite
 	@mkdir -p $(TEST_DIR)
+	@rm -rf $(TEST_DIR)/coverage/$(1) && mkdir -p $(TEST_DIR)/coverage/$(1)
 	@$(MAKE) --no-print-directory $(BUILD_DIR)/tb/$(2)/$(2) > $(TEST_DIR)/$(1).out 2>&1 && \
-	  start=$$(date +%s) && (cd $(BUILD_DIR)/tb && ./$(2)/$(2) $(3) >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
+	  start=$$(date +%s) && (cd $(BUILD_DIR)/tb && CMB_COVERAGE_DIR=$(TEST_DIR)/coverage/$(1) ./$(2)/$(2) $(3) \
+	    >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
+	  [ -z "$$start" ] || echo "$(BUILD_DIR)/tb/$(2)/$(2)" > $(TEST_DIR)/coverage/$(1)/binary; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$(1).out; \
 	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out | tail -n 1)" \
 	    "($$(( $$(date +%s) - $${start:-$$(date +%s)} )) s run)"; exit $$status
@@ -311,6 +346,19 @@ test-repair-retest:
 test-repair-reset:
 	$(call run_suite,test-repair-reset,repair_default,reset)
 
+# Serial repair chain at the top of the default and max builds, against the
+# chain model
+CHAIN_SRC := dv/model/cmb_chain_model.cpp dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp \
+	dv/tests/top/cmb_chain_test.cpp
+$(eval $(call tb_rule,chain_default,rtl/cmb_default.f,$(CHAIN_SRC)))
+$(eval $(call tb_rule,chain_max,rtl/cmb_max.f,$(CHAIN_SRC)))
+
+test-chain-serial:
+	$(call run_suite,test-chain-serial,chain_default,)
+
+test-chain-serial-max:
+	$(call run_suite,test-chain-serial-max,chain_max,max)
+
 # ROM test at the top of the default and max builds
 $(eval $(call tb_rule,rom_default,rtl/cmb_default.f,dv/tests/top/cmb_rom_test.cpp))
 $(eval $(call tb_rule,rom_max,rtl/cmb_max.f,dv/tests/top/cmb_rom_test.cpp))
@@ -331,6 +379,34 @@ test-audit-capture:
 test-audit-repair:
 	$(call run_suite,test-audit-repair,audit_repair,)
 
+# Fuse images streamed through the serial chain, resets in mid-operation and
+# ABORT in the retest hand-over, on the default build and the reset cases on max
+CHAIN_FUSE_SRC := dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_chain_fuse_test.cpp
+$(eval $(call tb_rule,chain_fuse,rtl/cmb_default.f,$(CHAIN_FUSE_SRC)))
+$(eval $(call tb_rule,chain_fuse_max,rtl/cmb_max.f,$(CHAIN_FUSE_SRC)))
+
+test-chain-fuse:
+	$(call run_suite,test-chain-fuse,chain_fuse,fuse)
+
+test-chain-reset:
+	$(call run_suite,test-chain-reset,chain_fuse,reset)
+
+test-chain-reset-max:
+	$(call run_suite,test-chain-reset-max,chain_fuse_max,reset_max)
+
+test-retest-abort:
+	$(call run_suite,test-retest-abort,chain_fuse,abort)
+
+# Layout top of the pnr build with behavioral models of its fakeram macros. The
+# harness binds to the top name cmb_tb_top, so the build has a top of its own.
+PNR_TB_SRC := $(wildcard dv/tb/pnr/*.sv dv/tb/pnr/*.f)
+TB_TOP_cmb_pnr_tb := dv/tb/pnr/cmb_tb_top.sv
+$(eval $(call tb_rule,pnr_top,dv/tb/pnr/cmb_pnr_tb.f,dv/tests/top/cmb_pnr_test.cpp))
+$(BUILD_DIR)/tb/model_cmb_pnr_tb/Vcmb_tb_top__ALL.a: $(PNR_TB_SRC)
+
+test-pnr:
+	$(call run_suite,test-pnr,pnr_top,)
+
 # Default build with one option left out, one binary per variant with the
 # option's parameter overridden at the testbench top
 $(foreach variant,$(VARIANTS),$(eval $(call tb_rule,option_$(variant),rtl/cmb_default.f,\
@@ -349,7 +425,10 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
-	test-audit-capture:audit_capture test-audit-repair:audit_repair \
+	test-audit-capture:audit_capture test-audit-repair:audit_repair test-pnr:pnr_top \
+	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
+	test-retest-abort:chain_fuse \
+	test-chain-serial:chain_default test-chain-serial-max:chain_max \
 	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant))
 suite_binary = $(BUILD_DIR)/tb/$(word 2,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1)))
 $(foreach pair,$(SUITE_BINARIES),$(eval $(word 1,$(subst :, ,$(pair))): $(call suite_binary,$(pair))))
@@ -357,13 +436,15 @@ $(foreach pair,$(SUITE_BINARIES),$(eval $(word 1,$(subst :, ,$(pair))): $(call s
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the
 # tree by scripts/mutants.py and run against the smallest suite that covers its
-# unit. The table is written by `scripts/mutants.py draw` before any run.
+# unit. A row's test may name the cases that kill the mutant after a colon
+# (mutant-wrap:default_0), and they reach the target below as CASES. The table
+# is written by `scripts/mutants.py draw` before any run.
 MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
 mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 mutant-tap:
-	@$(call UNIT_MAKE,tap)
+	@$(call UNIT_MAKE,tap) $(if $(CASES),PHASES="$(CASES)")
 mutant-seq:
 	@$(call UNIT_MAKE,seq) BUILDS=default
 mutant-regfile:
@@ -373,19 +454,26 @@ mutant-scheduler:
 mutant-fabric:
 	@$(call UNIT_MAKE,ctrl) ONLY="tb_ctrl_fabric_default tb_ctrl_fabric_max"
 mutant-wrap:
-	@$(call UNIT_MAKE,wrap) DEFAULT_IDX="0 4 5 6" MAX_IDX="10"
+	@$(call UNIT_MAKE,wrap) $(if $(CASES),DEFAULT_IDX="$(patsubst default_%,%,$(filter default_%,$(CASES)))" \
+	  MAX_IDX="$(patsubst max_%,%,$(filter max_%,$(CASES)))",DEFAULT_IDX="0 4 5 6" MAX_IDX="10")
 mutant-ra:
-	@$(call UNIT_MAKE,ra)
+	@$(call UNIT_MAKE,ra) $(if $(filter directed,$(CASES)),LOGS="warnings ra" MAPS=0)
 mutant-repair:
 	@$(MAKE) --no-print-directory test-repair-chain test-repair-retest
 	@cat $(TEST_DIR)/test-repair-chain.out $(TEST_DIR)/test-repair-retest.out | grep -E "^[0-9]+ passed"
+mutant-chain:
+	@$(call UNIT_MAKE,chain)
 mutant-diag:
-	@$(MAKE) --no-print-directory test-diag
+	$(call run_suite,mutant-diag,diag_default,$(or $(CASES),$(DIAG_CASES)))
 mutant-rom:
-	@$(MAKE) --no-print-directory test-rom
+	$(call run_suite,mutant-rom,rom_default,$(CASES))
 mutant-fuse:
+ifneq ($(strip $(CASES)),)
+	$(call run_suite,mutant-fuse,fuse_top,$(CASES))
+else
 	@$(MAKE) --no-print-directory test-fuse-load test-fuse-program
 	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-program.out | grep -E "^[0-9]+ passed"
+endif
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -411,13 +499,84 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	$(ORFS) BUILD=$* synth
 	$(ORFS) BUILD=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
+# LAYOUT OF THE PNR BUILD (outside CI)
+# The layout top with its eight fakeram macros maps to about 111,000 cells,
+# beyond what routes in this machine's memory, so it is synthesized and timed
+# whole (`make synth-pnr`) and laid out unit by unit from the same config and
+# SDC (`make pnr`). A wrapper unit is named with its instance, one per macro
+# shape. The flow runs as a make of its own, because the outer make's flags
+# (-k in particular) break its chain of copy rules.
+PNR_DIR    ?= $(BUILD_DIR)/pnr-run
+PNR_CORES  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+PNR_UNITS  ?= cmb_sequencer cmb_scheduler cmb_collector cmb_regfile cmb_tap_access cmb_apb_slave \
+	cmb_fabric cmb_fuse_ctrl cmb_repair_ctrl cmb_wrapper_0 cmb_wrapper_3 cmb_wrapper_5 cmb_wrapper_7
+PNR_FLOW    = env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES) BUILD=pnr
+unit_args   = $(if $(filter cmb_wrapper_%,$(1)),UNIT=cmb_wrapper INST=$(patsubst cmb_wrapper_%,%,$(1)),UNIT=$(1))
+
+.PHONY: synth-pnr pnr $(addprefix pnr-,$(PNR_UNITS))
+synth-pnr:
+	$(PNR_FLOW) UNIT=cmb_pnr_top synth
+	$(PNR_FLOW) UNIT=cmb_pnr_top run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(PNR_FLOW) $(call unit_args,$*) finish
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 scripts/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+# GATE LEVEL OF THE PNR BUILD (outside CI, after `make synth-pnr`)
+# Icarus runs the netlist of the layout top from X with the flow's ASAP7 cell
+# models and the fakeram models of dv/tb/pnr. `make xcheck` runs March C- on
+# one macro, `make gate` on all eight (about half an hour). Both fail on any
+# control output that is unknown after reset. GATE_NETLIST can name another
+# netlist of the layout top, and GATE_PLUSARGS can add a stuck-at fault, such
+# as "+fakeram_stuck=g_mem[4] +stuck_addr=63 +stuck_bit=20 +stuck_value=1
+# +expect_fail=10".
+GATE_NETLIST ?= $(PNR_DIR)/results/asap7/cmb_pnr/cmb_pnr_top/1_2_yosys.v
+GATE_DIR     := $(BUILD_DIR)/gate
+CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS    = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
+GATE_MODELS  := dv/tb/pnr/cmb_fakeram.sv $(filter-out %/cmb_fakeram.sv %/cmb_tb_top.sv,$(wildcard dv/tb/pnr/*.sv))
+GATE_PLUSARGS ?=
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+
+.PHONY: gate xcheck gate-inputs
+gate-inputs:
+	@test -n "$(FLOW_HOME)" && test -f $(CELL_DIR)/empty.v || { echo "gate: ASAP7 cell models not found under FLOW_HOME"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth-pnr"; exit 1; }
+
+# The netlist can change under the same name, so the bench is always compiled again
+$(GATE_DIR)/cmb_gate.vvp: gate-inputs
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $@ -s cmb_gate_tb $(GATE_MODELS) dv/gate/cmb_gate_tb.sv $(GATE_CELLS) \
+	  $(GATE_NETLIST) > $(GATE_DIR)/cmb_gate.build.log 2>&1 \
+	  || { tail -n 30 $(GATE_DIR)/cmb_gate.build.log; echo "BUILD FAILED cmb_gate"; rm -f $@; exit 1; }
+
+# gate_run(name, plusargs): passes only with a count line and no failed line
+define gate_run
+	@mkdir -p $(TEST_DIR)
+	@start=$$(date +%s); $(VVP) -n $(GATE_DIR)/cmb_gate.vvp $(2) > $(TEST_DIR)/$(1).out 2>&1; status=$$?; \
+	  grep -qE '^[0-9]+ passed, 0 failed$$' $(TEST_DIR)/$(1).out || status=1; \
+	  grep -E '^(FAIL|output|o_|fakeram)' $(TEST_DIR)/$(1).out; \
+	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo 'no count line')" \
+	    "($$(( $$(date +%s) - start )) s run)"; exit $$status
+endef
+
+xcheck: $(GATE_DIR)/cmb_gate.vvp
+	$(call gate_run,xcheck,+march_sel=08)
+
+gate: $(GATE_DIR)/cmb_gate.vvp
+	$(call gate_run,gate,+march_sel=ff $(GATE_PLUSARGS))
+
 # FORMAL AND COVERAGE
 .PHONY: formal coverage
 formal:
 	@$(MAKE) --no-print-directory -C formal -j 2 all BUILD_DIR=$(abspath $(BUILD_DIR))/formal
 
 coverage:
-	@scripts/coverage.sh $(BUILD_DIR)/coverage
+	@scripts/coverage.sh $(BUILD_DIR) $(JOBS)
 
 .PHONY: tb-binaries
 tb-binaries: $(TB_BINARIES)

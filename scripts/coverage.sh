@@ -2,13 +2,18 @@
 # Line, branch and cover point coverage of rtl/ over a subset of the top-level suites.
 set -u
 cd "$(dirname "$0")/.."
-out=$(realpath -m "${1:-build/coverage}")
+build_dir=${1:-build}
+jobs=${2:-2}
+build=$(realpath -m "$build_dir")
+out="$build/coverage"
 exclusions=dv/coverage/exclusions.txt
 target=90
 
-# Top-level suites of the default build, about 8 minutes on 2 cores
+# Top-level suites of the default build, and the layout top for its own file
 suites="test-top test-top-model test-diag test-diag-garbage test-repair-chain test-repair-retest
-  test-repair-reset test-fuse-load test-fuse-program test-fuse-cut test-rom"
+  test-repair-reset test-fuse-load test-fuse-program test-fuse-cut test-rom test-chain-serial
+  test-chain-fuse test-chain-reset test-retest-abort"
+pnr_suites="test-pnr"
 
 passed=0
 failed=0
@@ -21,26 +26,37 @@ for tool in verilator verilator_coverage python3 make; do
   command -v "$tool" >/dev/null 2>&1 || { echo "FAIL tool missing: $tool"; echo "0 passed, 3 failed"; exit 1; }
 done
 
-# BUILD AND RUN
-# The model library is built once with two compile jobs, then the suites run
-# two at a time. Every harness model writes its counts when it finishes.
-rm -rf "$out/dat" "$out/test"
-mkdir -p "$out/dat"
-# Make does not see the coverage sources, so a change to them rebuilds all
-library="$out/tb/model_cmb_default/Vcmb_tb_top__ALL.a"
-if [ -f "$library" ] && [ -n "$(find dv/coverage -name "cmb_*" -newer "$library")" ]; then rm -rf "$out/tb"; fi
-export CMB_COVERAGE_DIR="$out/dat"
-cov_make=(make --no-print-directory BUILD_DIR="$out"
-  COVERAGE_FLAGS="--coverage-line --coverage-user $PWD/dv/coverage/cmb_cov_dump.sv $PWD/dv/coverage/cmb_cover.sv"
-  COVERAGE_CPP=dv/coverage/cmb_cov_dump.cpp)
-"${cov_make[@]}" -j 2 JOBS=2 "$library" > "$out/build.log" 2>&1 \
-  || { tail -n 20 "$out/build.log"; echo "FAIL coverage build"; echo "0 passed, 3 failed"; exit 1; }
-# shellcheck disable=SC2086
-"${cov_make[@]}" -k -j 2 JOBS=1 $suites 2>&1 | grep -E '^test-' | sed 's/^/suite /'
+# SUITE RUNS
+# The models of these suites carry coverage counters in every build, and each
+# run leaves its counts in test/coverage/<suite> with the name of its binary.
+# The counts of an earlier run are taken when they are newer than the binary
+# after make has brought it up to date. The other suites run here.
+rm -rf "$out"
+mkdir -p "$out"
+stale=()
+for suite in $suites $pnr_suites; do
+  marker="$build/test/coverage/$suite/binary"
+  binary=$(cat "$marker" 2>/dev/null)
+  if [ -n "$binary" ] && make --no-print-directory BUILD_DIR="$build_dir" "$binary" >> "$out/build.log" 2>&1 \
+    && [ "$marker" -nt "$binary" ]; then
+    echo "suite $suite: counts of the last run"
+  else
+    stale+=("$suite")
+  fi
+done
+if [ "${#stale[@]}" -gt 0 ]; then
+  make --no-print-directory -k -j "$jobs" BUILD_DIR="$build_dir" "${stale[@]}" 2>&1 \
+    | grep -E '^test-' | sed 's/^/suite /'
+fi
 
 # MERGE
 shopt -s nullglob
-dat=("$out"/dat/*.dat)
+dat=()
+for suite in $suites $pnr_suites; do
+  counts=("$build/test/coverage/$suite"/*.dat)
+  [ "${#counts[@]}" -gt 0 ] || result FAIL "no coverage counts from $suite"
+  dat+=("${counts[@]}")
+done
 if [ "${#dat[@]}" -eq 0 ]; then
   echo "FAIL no coverage data written"
   echo "0 passed, 3 failed"
@@ -138,5 +154,6 @@ else
   fi
 fi
 
+echo "coverage run: $SECONDS s"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

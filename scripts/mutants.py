@@ -8,7 +8,9 @@ table are kept, so later draws only add rows.
 
 run: applies each active row to a copy of rtl/, builds and runs the row's test
 against the copy, and counts the mutant killed when the test reports a failure
-or its cycle watchdog fires. A build error is reported as such, never as a kill.
+or its cycle watchdog fires. A test may name the cases that kill the mutant
+after a colon (mutant-wrap:default_0), which reach make as CASES. A build error
+is reported as such, never as a kill.
 A row with eqy proofs in dv/mutants/equivalence is proved equivalent instead,
 and a row in dv/mutants/waivers.txt is reported with its reason.
 """
@@ -22,6 +24,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 PROOF_DIR = "dv/mutants/equivalence"
@@ -55,7 +58,7 @@ OPERATORS = [
 CONTROL_PATTERNS = [
     "cmb_sequencer", "cmb_seq_", "cmb_tap_ctrl", "cmb_bridge", "cmb_regfile",
     "cmb_scheduler", "cmb_apb_slave", "cmb_tap_access", "cmb_collector", "cmb_repair_ctrl",
-    "cmb_fuse_ctrl", "cmb_rom_ctrl",
+    "cmb_fuse_ctrl", "cmb_rom_ctrl", "cmb_chain_ctrl",
 ]
 
 UNIT_TESTS = {
@@ -75,7 +78,8 @@ UNIT_TESTS = {
     "cmb_log": "mutant-diag",
     "cmb_ra": "mutant-ra",
     "cmb_repair_ctrl": "mutant-repair",
-    "cmb_chain": "mutant-repair",
+    "cmb_chain": "mutant-chain",
+    "cmb_repair_seg": "mutant-chain",
     "cmb_fuse": "mutant-fuse",
     "cmb_rom": "mutant-rom",
     "cmb_misr": "mutant-rom",
@@ -225,10 +229,14 @@ def read_waivers():
     return waivers
 
 
+def proof_files(row):
+    return sorted(glob.glob(os.path.join(PROOF_DIR, row["id"] + ".eqy"))
+                  + glob.glob(os.path.join(PROOF_DIR, row["id"] + "_*.eqy")))
+
+
 def run_proofs(row, timeout):
     """Runs the eqy proofs of a row, if it has any; None when there are none."""
-    proofs = sorted(glob.glob(os.path.join(PROOF_DIR, row["id"] + ".eqy"))
-                    + glob.glob(os.path.join(PROOF_DIR, row["id"] + "_*.eqy")))
+    proofs = proof_files(row)
     if not proofs:
         return None
     for proof in proofs:
@@ -264,15 +272,22 @@ def run_one(row, timeout):
         return "missing", f"FAIL mutant_{row['id']} not applied, {row['file']}:{row['line']} changed"
     # The copy compiles through the main tree's compiler cache,
     # and the top-level test programs stop at their first failing case.
-    env = dict(os.environ, CCACHE_DIR=os.path.abspath("build/ccache"), CCACHE_BASEDIR=os.getcwd(),
-               CMB_FIRST_FAIL="1")
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.abspath("build/ccache")),
+               CCACHE_BASEDIR=os.getcwd(), CMB_FIRST_FAIL="1")
+    target, _, cases = row["test"].partition(":")
+    command = ["make", "--no-print-directory", "-j", str(JOBS_PER_RUN), "-C", work, f"JOBS={JOBS_PER_RUN}", target]
+    if cases:
+        command.append("CASES=" + cases.replace(",", " "))
     try:
-        result = subprocess.run(
-            ["make", "--no-print-directory", "-j", str(JOBS_PER_RUN), "-C", work, f"JOBS={JOBS_PER_RUN}", row["test"]],
-            capture_output=True, text=True, timeout=timeout, env=env)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, env=env)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return "broken", f"FAIL mutant_{row['id']} wall-clock time-out, not a kill"
+    # A top-level suite keeps its build log in its own output file and prints
+    # only its count line, which a failed build sets to one failure.
+    for suite_out in sorted(glob.glob(os.path.join(work, "build", "test", "*.out"))):
+        with open(suite_out, errors="replace") as handle:
+            output += handle.read()
     with open(os.path.join(work, "run.out"), "w") as handle:
         handle.write(output)
     if re.search(r"^BUILD FAILED", output, re.M):
@@ -294,9 +309,19 @@ def command_run(args):
         print("0 passed, 1 failed")
         return 1
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "broken": 0, "missing": 0}
+
+    def timed(row):
+        start = time.monotonic()
+        outcome, message = run_one(row, args.timeout)
+        return outcome, f"{message} ({time.monotonic() - start:.0f} s)"
+
+    # The proofs take longest and start first, so that short runs fill the end
+    # of the pool. Results are printed in table order.
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = pool.map(lambda row: run_one(row, args.timeout), rows)
-        for outcome, message in results:
+        futures = {row["id"]: pool.submit(timed, row)
+                   for row in sorted(rows, key=lambda row: not proof_files(row))}
+        for row in rows:
+            outcome, message = futures[row["id"]].result()
             counts[outcome] += 1
             print(message, flush=True)
     not_run = counts["broken"] + counts["missing"]

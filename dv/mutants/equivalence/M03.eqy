@@ -24,6 +24,12 @@ gold-nomatch to_retest
 bind o_grp_end
 group * \1
 
+# Induction closes the unchanged partitions in one yosys run each, and pdr
+# takes the ones it leaves undecided
+[strategy induction]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -17,6 +17,12 @@ gold-nomatch req_write
 [collect *]
 group o_req*
 
+# Induction closes the unchanged partitions in one yosys run each, and pdr
+# takes the ones it leaves undecided
+[strategy induction]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -36,6 +36,12 @@ gold-nomatch g_fifo.u_fifo.*i_push
 group o_fail_*
 group * \1
 
+# Induction closes the unchanged partitions in one yosys run each, and pdr
+# takes the ones it leaves undecided
+[strategy induction]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

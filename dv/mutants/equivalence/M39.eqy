@@ -27,6 +27,12 @@ gold-nomatch void_left
 group /(.*_nxt|o_req_pgm|o_req_valid|o_done|reading)/
 group * \1
 
+# Induction closes the unchanged partitions in one yosys run each, and pdr
+# takes the ones it leaves undecided
+[strategy induction]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -5,6 +5,7 @@ CXX       ?= g++
 JOBS      ?= 1
 MAPS      ?= 2000
 SEED      ?= 1
+LOGS      ?= model warnings ra
 
 # Package and primitives from the file list, the analysis and its submodules by name
 RTL := $(addprefix $(ROOT)/,$(filter rtl/pkg/% rtl/prim/%,$(shell cat $(ROOT)/rtl/cmb_default.f))) \
@@ -27,7 +28,7 @@ CFLAGS = -std=c++17 -I$(ROOT)/dv/model
 
 # Everything but the passing cases reaches the suite output, so the rate table
 # and the misses are seen there.
-test: $(BUILD_DIR)/model.log $(BUILD_DIR)/warnings.log $(BUILD_DIR)/ra.log
+test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(LOGS)))
 	@cat $^ | awk '/^PASS/ {next} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; next} {print} \
 	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
 

@@ -1495,8 +1495,9 @@ int main(int argc, char** argv) {
   }
 
   // RANDOM FAULT MAPS
+  // Mutant runs pass --maps=0 to run the directed cases alone
   std::vector<MapStats> stats(kLanes);
-  {
+  if (maps_per_config > 0) {
     random_maps(runner, stats, maps_per_config);
     bool ok = runner.run(200ull * maps_per_config * 20 + 100000);
     check(ok, "random_watchdog", "random maps did not finish");

@@ -6,6 +6,7 @@ VERILATOR ?= verilator
 JOBS      ?= 1
 SEED      ?= 1
 PHASE_SEED ?= 7
+PHASES    ?= fixed_phase random_phase
 
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
       $(ROOT)/rtl/prim/cmb_sync.sv $(ROOT)/rtl/prim/cmb_rst_sync.sv \
@@ -23,7 +24,7 @@ VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNU
 
 .PHONY: test build clean
 
-test: $(BUILD_DIR)/fixed_phase.log $(BUILD_DIR)/random_phase.log
+test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(PHASES)))
 	@cat $^ | awk '/^FAIL/ {print} / passed, .* failed$$/ {p += $$1; f += $$3} \
 	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
 
