@@ -37,7 +37,8 @@ each row.
        differently from a straight one.
      - high
      - Fixed-latency fabric with a single registered hold at the root.
-     - Fabric unit test (slot and member latency on 8 and 32 wrappers)
+     - unit-ctrl (fabric latency and member alignment on 8 and 32
+       wrappers), formal proof fabric
    * - DR-3
      - Stop after one record, with two instances failing on alternate slots.
        Each wrapper keeps accepting until its own FIFO is full, so far more
@@ -47,7 +48,8 @@ each row.
      - Only non-zero vectors enter the vector FIFO, which is part of the hold
        loop. Every FIFO has room for the whole hold window. Stop drives the
        root hold directly.
-     - Hold-protocol model (make model), test-diag (dr3_alternate_slots, t2_garbage_stop_one)
+     - Hold-protocol model (make model), test-diag (``dr3_alternate_slots``,
+       ``t2_garbage_stop_one``), formal proofs hold and hold_tree
    * - DR-4
      - The log holds 15 records and one slot fails in instances 2 and 9.
        Logging instance 2 fills the log, then count mode consumes the whole
@@ -75,7 +77,7 @@ each row.
      - high
      - Each analysis starts from the applied repair and reports the merged
        word.
-     - unit-ra (dr6_seed_kept), test-fuse-program (final test keeps the wafer-sort repair)
+     - unit-ra (``dr6_seed_kept``), test-fuse-program (``program_sessions``)
    * - DR-7
      - An odd number of TAP accesses, then Test-Logic-Reset or a core reset
        alone. The toggle of the side in reset returns to 0, the other side
@@ -94,7 +96,8 @@ each row.
      - high
      - Applied repair and its valid flag reset only on ``i_por_n``, and
        ``o_repair_valid`` reports it.
-     - test-repair-reset, test-fuse-load (core reset with repaired rows in use)
+     - test-repair-reset (``resets_repaired_rows``), test-fuse-load
+       (``core_reset_keeps_repair``)
    * - DR-9
      - Final-test programming of a second segment stops after its header
        (reset, power loss or weak bits). The load refuses the whole image for
@@ -104,7 +107,9 @@ each row.
      - The commit word is programmed last. A segment without it is skipped
        by its length and flagged. A word may be pulsed again while it has no
        bit outside its target.
-     - test-fuse-cut (cut after every pulse), test-fuse-program
+     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``,
+       ``program_cut_recoverable``), test-fuse-program
+       (``program_weak_stray``)
    * - DR-10
      - Four flips turn a header of data weight 1 (codeword weight 4) into a
        blank word. A loader that stops at the first blank word applies only
@@ -113,7 +118,7 @@ each row.
      - The image ends at the first blank header position and every later
        word must be blank. The header has a tag and is covered by the CRC.
        The commit word is a high-weight constant.
-     - test-fuse-load (header_cases)
+     - test-fuse-load (``header_cases``)
    * - DR-11
      - Forming the first group one instance per cycle adds about 30 cycles,
        and waiting for the repair search about 100, against 64 cycles of
@@ -122,7 +127,8 @@ each row.
      - The first group is formed while idle. Done does not wait for the
        search, and verdicts have their own valid bit.
      - Top test ``targets``, sequencer unit test (March C- cycle count),
-       test-repair-ra (RA_STATUS.valid after done, RUN_CYCLES unchanged)
+       test-repair-ra (``ra_maps_a``, ``ra_maps_b``: RA_STATUS.valid after
+       done, RUN_CYCLES unchanged)
    * - SR-1
      - A core reset during the power-on fuse load. Only the release of
        ``i_por_n`` starts the load, so once ``i_rst_n`` rises nothing starts
@@ -132,7 +138,8 @@ each row.
      - A load-pending flag that only ``i_por_n`` sets and only a finished
        load clears. The load starts or restarts whenever the flag is set and
        core reset is released.
-     - test-fuse-load (power-on load with both resets), test-fuse-cut
+     - test-fuse-load (``resets_during_load``), test-chain-reset
+       (``power_on_load_resets``)
    * - SR-2
      - Row 5 fails and gets spare row 0, which is itself faulty. In the
        retest the analysis is seeded and row 5 fails again. Treated as
@@ -142,7 +149,8 @@ each row.
      - high
      - Seeded lines are kept apart from lines promoted in the current pass.
        Any fail on a seeded line makes the instance unrepairable.
-     - unit-ra (seeded_row_fails, seeded_col_fails), test-repair-retest (faulty spare)
+     - unit-ra (``seeded_row_fails``, ``seeded_col_fails``),
+       test-repair-retest (``retest_faulty_spare``)
    * - SR-3
      - Programming is cut after two bits of a new header are burnt. At the
        next power-on the header has a double error and no known length, so
@@ -154,7 +162,8 @@ each row.
      - Skipped segments are exempt from decode and CRC checks. RECOVER burns
        a partial header to all ones, which the loader skips as one void word.
        An all-one array is still corrupt.
-     - test-fuse-cut (RECOVER, later PROGRAM)
+     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``:
+       RECOVER and a later PROGRAM)
    * - SR-4
      - A segment of length 7 at words 7 to 13 gets the four flips of length
        bit 3 and the three check bits that cover it. This is a valid
@@ -166,7 +175,7 @@ each row.
      - When a commit position is blank, the segment's whole span is searched
        for the commit constant. If it is found, or the span runs past the end
        of the array, the image is corrupt and nothing is applied.
-     - test-fuse-load (header_cases, four-flip header of another length)
+     - test-fuse-load (``header_cases``, four-flip header of another length)
    * - SR-5
      - Both bridge sides reset together with a toggle handshake in which each
        side adopts the other's level. The request toggle is 1 and the core
@@ -193,7 +202,7 @@ each row.
 Findings while building
 =======================
 
-Building the option units showed five more cases. Each was worked through the
+Building the option units showed six more cases. Each was worked through the
 same way and fixed in the specification and the RTL.
 
 .. list-table::
@@ -223,7 +232,7 @@ same way and fixed in the specification and the RTL.
      - high
      - RECOVER also completes a partial commit word whose segment passes
        every other check and which only blank words follow.
-     - test-fuse-cut (cut after every pulse)
+     - test-fuse-cut (``program_cut_power``, cut after every pulse)
    * - BR-3
      - A ROM run leaves the first group's member bits on the fabric, so SRAM
        wrappers act on the ROM read slots while their ports are functional.
@@ -244,3 +253,98 @@ same way and fixed in the specification and the RTL.
      - low
      - The table gives t + FABRIC_LAT + 6 - read latency.
      - test-diag (``port_alignment``)
+   * - BR-6
+     - The repair chain was a register array inside the chain controller.
+       Every analysis sent its 94-bit word to the controller in parallel, and
+       the controller drove a 94-bit segment bus back to every wrapper, about
+       6,000 wires at 32 instances converging on one block.
+     - high
+     - Serial segments beside the wrappers, each holding only the spares of
+       its instance, in one loop through the controller. Between an instance
+       and the controller only the verdict, valid, busy and the serial data
+       pass, and commands reach the segments through a registered fan-out
+       tree. The change was reviewed again (CR rows below).
+     - test-chain-serial and test-chain-serial-max (``chain_length``,
+       ``replace_shift_update``, ``full_rotation``, ``absent_fields``), unit-chain
+       on the default, max and pnr builds, formal proof chain
+
+Review of the serial repair chain
+=================================
+
+Moving the chain into serial segments beside the wrappers changed the
+architecture, so the new plan was reviewed the same way, with only the
+requirements and the changed part of the plan. CR-3 to CR-5 were already
+handled by the specification and are kept as checks of the serial chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - The chain runs from the controller through segment 0 up to segment
+       N - 1 and back. A fuse segment with records for instances 3 and 12
+       cannot be streamed in one rotation, because segment 12 reaches the
+       controller before segment 3. PROGRAM, taking records as they pass,
+       writes them in descending order, while the load expects them
+       ascending.
+     - high
+     - The chain runs from the controller through segment N - 1 down to
+       segment 0, so segments leave and re-enter it in ascending instance
+       order, the order of the records of a fuse segment. A record out of
+       order, or a repeated instance, makes the image corrupt.
+     - test-chain-fuse (``program_first_last``, ``record_order``), unit-fuse
+       (``load_out_of_order_corrupt``, ``load_repeated_instance_corrupt``)
+   * - CR-2
+     - After CAPTURE a rotation is cut by a core reset at bit 1,000, or the
+       reset clears the chain, and the host then writes UPDATE. Shifted or
+       zero segments become the applied repair of every instance under
+       functional traffic. REPLACE of one instance after a core reset,
+       followed by UPDATE, wipes the applied repair of every other instance.
+     - high
+     - The chain content has a valid state (``CHAIN_STATUS.valid``), set by
+       CAPTURE or by a load that ends with an update, kept across finished
+       rotations and cleared by core reset and by the clear of a load.
+       UPDATE is refused while it is 0. CAPTURE is accepted without valid
+       analysis and then takes the applied word of every instance. A
+       rotation always completes once started.
+     - test-chain-reset (``core_reset_rotation``,
+       ``core_reset_tap_update``), test-chain-reset-max
+       (``max_core_reset_rotation``), test-chain-serial
+       (``valid_after_resets``, ``replace_after_reset``), formal proof chain
+   * - CR-3
+     - Repair and retest at wafer sort gives a clean retest verdict, so a
+       PROGRAM that counts repairable verdicts writes no record and the part
+       loses its repair at the next power-on.
+     - high
+     - PROGRAM takes every instance whose test or retest verdict of the last
+       run is repairable and neither is unrepairable, with its latest merged
+       word. The controller keeps both verdicts of every instance.
+     - test-chain-fuse (``retest_program``), test-audit-repair
+       (``program_after_retest``)
+   * - CR-4
+     - ``i_por_n`` is released while ``i_rst_n`` is still low, or a core
+       reset comes in mid-load. The load never runs again, and a START
+       during the load seeds the analysis from an empty applied repair,
+       which is DR-6 again.
+     - high
+     - The load-pending flag of SR-1 restarts the load after every core
+       reset, and START and chain commands are refused while the fuse
+       controller is busy.
+     - test-chain-reset (``power_on_load_resets``, ``core_reset_load``),
+       test-chain-reset-max (``max_power_on_load_resets``), test-fuse-load
+       (``resets_during_load``), test-repair-chain (``chain_fuse_busy``)
+   * - CR-5
+     - A seeded spare row is itself faulty, and the search covers the fail at
+       the repaired address with a second spare row on the same address.
+     - medium
+     - A fail on a seeded row or column makes the instance unrepairable
+       (SR-2), so no merged word enables two spares of one kind on one
+       address. The analysis asserts this on every merged word.
+     - unit-ra (``seeded_row_fails``, ``seeded_col_fails``), assertion
+       ``a_no_twin_spare`` of ``cmb_ra`` in every suite run with assertions
+       on

@@ -47,9 +47,9 @@ expands the background, drives its memory and compares the read data.
       | memory wrapper x N       |------->| SRAM i        |
       | counters, background,    |<-------|               |
       | mux, compare, fail FIFO, |        +---------------+
-      | repair analysis          |<------ i_fn_* (functional)
+      | repair analysis, segment |<------ i_fn_* (functional)
       +------+-------------------+
-             | repair chain                              HAS_REPAIR
+             | serial repair chain                       HAS_REPAIR
       +------v------+      +-------------+
       | chain ctrl  |<---->| fuse ctrl   |<----> fuse macro (o_fuse_*)
       +-------------+      +-------------+
@@ -76,8 +76,8 @@ unmapped, and its outputs are driven as below.
    * - ``HAS_REPAIR``
      - Redundancy analysis, repair chain, fuse controller, wrapper repair
        registers
-     - Registers 0x060 to 0x0DF and 0x200 to 0x27F unmapped. ``MODE.retest``
-       reads 0. ``o_mem_repair`` and fuse outputs are 0. ``o_repair_valid``
+     - Registers 0x060 to 0x0DF unmapped. ``MODE.retest`` reads 0.
+       ``o_mem_repair`` and fuse outputs are 0. ``o_repair_valid``
        is high whenever the synchronized ``i_por_n`` is released.
    * - ``HAS_DIAG``
      - Wrapper fail FIFOs, collector, vector FIFO, fail log, stop and resume
@@ -602,7 +602,8 @@ two clocks after reset with their clock running.
      - Ports while low
    * - ``i_rst_n``
      - Core units return to idle. Any run, chain operation or fuse
-       operation is aborted, and registers return to their reset values.
+       operation is aborted, the chain segments are cleared, and registers
+       return to their reset values.
      - Applied repair, ``o_repair_valid``, the load-pending flag, the result
        of the last fuse load, microcode store contents, the TAP and its
        instruction.
@@ -820,8 +821,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x434D4201
-     - "CMB" and version 1
+     - 0x434D4210
+     - [31:8] "CMB", [7:4] major and [3:0] minor version (1.0)
    * - 0x001
      - ``BUILD``
      - RO
@@ -976,7 +977,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``CHAIN_STATUS``
      - RO
      - 0
-     - [0] busy, [1] window holds a segment, [2] captured and not yet updated
+     - [0] busy, [1] window holds a segment, [2] captured and not yet
+       updated, [3] chain content valid
    * - 0x072
      - ``CHAIN_INST``
      - RW
@@ -986,7 +988,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``CHAIN_WORD0`` to ``CHAIN_WORD2``
      - RW
      - 0
-     - Segment window, ``repair_word_t`` bits 31:0, 63:32 and 93:64
+     - Window of one segment, expanded to ``repair_word_t`` bits 31:0,
+       63:32 and 93:64
    * - 0x0C0
      - ``FUSE_CMD``
      - WO
@@ -1065,11 +1068,6 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - RO
      - 0
      - Word w of log record r, see `Fail log`_
-   * - 0x200 + 4i + w
-     - ``REPAIR_WORD[i][w]``
-     - RO
-     - 0
-     - Word w of the repair word of instance i, see `Repair words`_
 
 All other addresses are unmapped.
 
@@ -1867,16 +1865,17 @@ word reads 0. An instance that saw no ``i_seal`` since its pass start keeps
 are ignored until the next pass start.
 
 ``RA_STATUS.valid`` rises when all selected instances have their verdict.
-Until then the verdict of an instance still searching reads "not run" and its
-repair word reads 0. A run with ``INST_SEL`` = 0 (error 6) raises it at once
-with every verdict "not run", and a ROM run leaves it at 0 with every verdict
-"not run". Verdict fields of instances at or above ``NUM_INST`` read 3.
+Until then the verdict of an instance still searching reads "not run". A run
+with ``INST_SEL`` = 0 (error 6) raises it at once with every verdict "not
+run", and a ROM run leaves it at 0 with every verdict "not run". Verdict
+fields of instances at or above ``NUM_INST`` read 3.
 
 A run that ends aborted or with errors 1 to 5 leaves ``RA_STATUS.valid`` at 0
 until the next START, because its passes did not finish and a verdict of a
 partial pass must not reach the fuses. Verdicts of instances whose pass was
-sealed before the end stay readable for diagnosis, and CAPTURE and PROGRAM
-are refused as for any run without valid analysis.
+sealed before the end stay readable for diagnosis. As after any run without
+valid analysis, PROGRAM is refused and CAPTURE takes the applied word of every
+instance.
 
 Repair words
 ------------
@@ -1886,20 +1885,77 @@ Repair words
 76+9k+8:76+9k as ``{en, bit[7:0]}``. Fields of spares that the instance does
 not have are 0.
 
-``REPAIR_WORD[i]`` holds the merged word of the latest pass of instance i in
-words 0 to 2 (bits 31:0, 63:32 and 93:64). Word 3 holds [1:0] the verdict of
-the latest pass, [6:4] the instance's spare rows and [9:8] its spare columns.
+The merged word stays in the instance's analysis and the applied word in its
+wrapper. No register reads either of them directly. A host reads the words of
+the last run with CAPTURE followed by one SHIFT per instance (see
+`Repair chain and retest`_).
 
 Repair chain and retest
 =======================
 
-The chain links one 94-bit segment per wrapper in instance order. The
-segments sit in the chain controller, and UPDATE copies all of them into the
-wrappers' applied repair registers at once. Commands are written to
-``CHAIN_CTRL``, one bit at a time, and are refused while a run is busy, the
-fuse controller is busy or the chain is busy. A write with more than one of
-bits 3:0 set is refused, and a write with none of them set is accepted and
-does nothing.
+Each instance has a chain segment beside its wrapper and analysis. The
+segments form one serial shift register that runs from the chain controller
+through segment N - 1 down to segment 0 and back into the controller. Between
+an instance and the controller only single bits pass: the verdict, the
+analysis valid and busy flags, and the serial data. No repair word travels in
+parallel between an instance and the controller.
+
+Segments
+--------
+
+A segment holds only the spares that its instance has, so instance i adds
+L\ :sub:`i` = 19 x SR\ :sub:`i` + 9 x SC\ :sub:`i` bits, where SR\ :sub:`i` and
+SC\ :sub:`i` are its spare rows and spare columns. Spare row k is in segment
+bits 19k+18:19k as ``{en, bank[1:0], row[15:0]}``, and spare column k follows
+in bits 19 SR\ :sub:`i` + 9k + 8 : 19 SR\ :sub:`i` + 9k as ``{en, bit[7:0]}``.
+Expanding a segment into a ``repair_word_t`` moves each field to its place in
+the word and sets the fields of absent spares to 0. Compressing a word drops
+those fields. An instance without spares has no segment and adds no flop.
+
+The chain length ``CHAIN_LEN``, the sum of all L\ :sub:`i`, is a constant of
+the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``CHAIN_LEN``
+     - Instances without spares
+   * - default
+     - 413
+     - none
+   * - max
+     - 1532
+     - 2
+   * - pnr
+     - 0
+     - all 8
+   * - lean
+     - no repair chain
+     - all 3
+
+Bit 0 of a segment leaves it first, and segment 0 leaves the chain first, so
+the segments pass the controller in ascending instance order. The controller
+holds one flop of the loop, its serial output register. A rotation is
+therefore ``CHAIN_LEN`` + 1 shifts (414 in the default build, 1,533 in max and
+1 in pnr), after which every segment holds what it held before, unless a word
+was put in its place. Every serial hop runs from
+flop to flop. Shift enable, capture, update and clear reach every segment
+through a registered fan-out tree with at most 8 loads per node, at a fixed
+latency of 3 cycles in every build. The controller delays its own shift enable
+by the same 3 cycles, so its loop flop shifts with the segments. A build with
+``CHAIN_LEN`` = 0 still completes every command.
+
+Segments are cleared by core reset and by the clear of a fuse load. A
+rotation that has started always completes, and only a reset stops it.
+
+Chain commands
+--------------
+
+Commands are written to ``CHAIN_CTRL``, one bit at a time. A write with more
+than one of bits 3:0 set is refused, and a write with none of them set is
+accepted and does nothing. Every command is refused while a run is busy, the
+fuse controller is busy or the chain is busy.
 
 .. list-table::
    :header-rows: 1
@@ -1907,38 +1963,94 @@ does nothing.
    * - Command
      - Action
    * - CAPTURE
-     - Loads all segments. An instance whose latest verdict is clean or
-       repairable takes its merged repair word. Any other instance takes its
-       applied word. Refused while ``RA_STATUS.valid`` is 0.
+     - Loads every segment from its own instance. While ``RA_STATUS.valid``
+       is 1, an instance whose latest verdict is clean or repairable takes
+       its merged word, compressed. Every other instance, and every instance
+       while ``RA_STATUS.valid`` is 0, takes its applied word. The latest
+       verdict is the one of the last pass of the last run, so it is read in
+       ``RETEST_VERDICT`` after a repair-and-retest run and in ``RA_VERDICT``
+       otherwise. After a run with ``INST_SEL`` = 0 every verdict reads "not
+       run", so every instance takes its applied word, even where its
+       analysis still holds an older result.
    * - SHIFT
-     - Rotates the whole chain once through the controller and copies the
-       segment of ``CHAIN_INST`` into ``CHAIN_WORD0`` to ``CHAIN_WORD2``.
+     - Rotates the chain once. As the segment of ``CHAIN_INST`` passes the
+       controller, it is expanded and written into ``CHAIN_WORD0`` to
+       ``CHAIN_WORD2`` in one cycle. An instance without spares gives a
+       window of 0.
    * - REPLACE
-     - Rotates the chain once and replaces the segment of ``CHAIN_INST`` with
-       the window.
+     - Rotates the chain once and puts the window, compressed to the spares
+       of ``CHAIN_INST``, in place of that instance's segment. Window fields
+       of spares that the instance does not have are ignored, and an instance
+       without spares is left as it is. The window does not change.
    * - UPDATE
-     - Applies all segments to their wrappers' repair registers in one
-       cycle. ``o_mem_repair`` changes for all instances together, two cycles
-       after the write is accepted.
+     - Expands every segment and writes it into its own wrapper's applied
+       repair register. ``o_mem_repair`` changes for all instances in the
+       same cycle. Refused while ``CHAIN_STATUS.valid`` is 0.
 
-SHIFT and REPLACE take at most ``NUM_INST`` x 94 + 8 cycles. CAPTURE and
-UPDATE are done within 4 cycles. Segments are cleared by core reset. The
-applied repair registers change only at UPDATE, which the fuse load also
-uses, and are cleared only by ``i_por_n``.
+With ``CHAIN_INST`` at or above ``NUM_INST``, SHIFT and REPLACE rotate the
+chain and change neither the window nor any segment. Commands of the fuse
+controller and the retest hand-over never change the window or
+``CHAIN_INST``.
 
-The chain rotates one bit per cycle, segment 0 and bit 0 first.
-``CHAIN_STATUS.busy`` rises in the cycle after a command is accepted. It stays
-high for ``NUM_INST`` x 94 cycles for SHIFT and REPLACE, and for one cycle for
-CAPTURE and UPDATE, in which the segments are loaded or applied.
+``CHAIN_STATUS.busy`` rises in the cycle after a command is accepted. It falls
+once every segment, and for UPDATE every wrapper, has acted on the command, so
+a START or fuse command accepted after that sees the result. The block
+guarantees the bounds below, which the tests check. The design itself keeps
+busy high for the exact number of cycles given beside each bound. Counted from
+the cycle a in which the ``CHAIN_CTRL`` write is accepted, busy is high from
+cycle a + 1, so a SHIFT keeps it high up to cycle a + ``CHAIN_LEN`` + 5.
 
-* SHIFT writes the whole window in one cycle, once the addressed segment has
-  passed the controller. A read of the window during a SHIFT therefore
-  returns either the old or the new window. REPLACE leaves the window as it
-  is.
-* Writes to ``CHAIN_INST`` and ``CHAIN_WORD0`` to ``CHAIN_WORD2`` are refused
-  while SHIFT or REPLACE runs. No run can be busy at that time.
-* With ``CHAIN_INST`` at or above ``NUM_INST``, SHIFT and REPLACE rotate the
-  chain and change neither the window nor any segment.
+.. list-table:: Busy cycles, exact and (bound)
+   :header-rows: 1
+
+   * - Command
+     - Any build
+     - Default build
+     - max
+     - pnr
+   * - CAPTURE, UPDATE
+     - 4 (8)
+     - 4 (8)
+     - 4 (8)
+     - 4 (8)
+   * - SHIFT, REPLACE
+     - ``CHAIN_LEN`` + 5 (``CHAIN_LEN`` + 16)
+     - 418 (429)
+     - 1,537 (1,548)
+     - 5 (16)
+
+The other events of a command fall in these cycles:
+
+* UPDATE changes ``o_mem_repair`` of every instance in cycle a + 5. The bound
+  is 8 cycles after acceptance.
+* CAPTURE sets ``CHAIN_STATUS.valid`` and ``CHAIN_STATUS.captured``, and
+  UPDATE clears ``CHAIN_STATUS.captured``, in cycle a + 2, while busy is still
+  high.
+* A SHIFT with ``CHAIN_INST`` below ``NUM_INST`` writes the three window
+  words together in cycle a + stop + 5, where stop is the chain position at
+  which the segment of ``CHAIN_INST`` ends (the sum of L\ :sub:`j` over the
+  instances j up to ``CHAIN_INST``). Because stop is at most ``CHAIN_LEN``,
+  this is always before busy falls. REPLACE leaves the window as it is.
+
+The applied repair registers change only at an UPDATE, whether written by the
+host, made by the retest hand-over or made at the end of a good fuse load.
+They are cleared only by ``i_por_n``. Between power-on resets the applied
+word of each instance is the expansion of its segment at the last UPDATE,
+that is the word last captured, loaded or replaced.
+
+Chain status
+------------
+
+The chain content is valid when it holds a complete set of words that may be
+applied. ``CHAIN_STATUS.valid`` is set by every CAPTURE (from the host, the
+retest hand-over or PROGRAM) and by a fuse load that ends with an update. It
+is cleared by core reset and whenever a fuse load clears the segments, which
+happens at the start of every attempt and after a corrupt last attempt, so a
+load that ends blank or corrupt leaves it at 0. Finished rotations (SHIFT,
+REPLACE, PROGRAM) keep it. Segments cleared or cut short by a core reset are
+therefore never applied by UPDATE. A host rebuilds the chain after a core
+reset with CAPTURE, which then takes the applied word of every instance,
+since ``RA_STATUS.valid`` reads 0 after reset.
 
 .. list-table:: ``CHAIN_STATUS``
    :header-rows: 1
@@ -1948,30 +2060,66 @@ CAPTURE and UPDATE, in which the segments are loaded or applied.
      - Meaning
    * - 0
      - ``busy``
-     - A command, or the capture and update of a retest run, is in progress.
+     - A host command, or the capture and update of the retest hand-over, is
+       in progress. The use of the chain by the fuse controller shows in
+       ``FUSE_STATUS.busy`` only.
    * - 1
      - ``window``
-     - The window equals the segment of ``CHAIN_INST``. Set when a SHIFT or
-       REPLACE with ``CHAIN_INST`` below ``NUM_INST`` ends. Cleared when SHIFT
-       or REPLACE starts, when ``CHAIN_INST`` or the window is written, and
-       when segments are loaded by CAPTURE or by the fuse controller.
+     - The last SHIFT or REPLACE read the segment of ``CHAIN_INST`` into the
+       window or wrote it from there. Set when a SHIFT or REPLACE with
+       ``CHAIN_INST`` below ``NUM_INST`` ends. Cleared when SHIFT or REPLACE
+       starts, when ``CHAIN_INST`` or the window is written, and when
+       segments are changed by CAPTURE or by the fuse controller.
    * - 2
      - ``captured``
-     - Set by CAPTURE, including the one of a retest run. Cleared by every
-       UPDATE, including those of a retest run and of a fuse load.
+     - Set by every CAPTURE. Cleared by every UPDATE, including those of the
+       retest hand-over and of a fuse load, and when a fuse load clears the
+       segments.
+   * - 3
+     - ``valid``
+     - The chain content is valid, as described above.
 
 Fuse controller access
 ----------------------
 
-The fuse controller loads segments directly, without a rotation. It clears
-all of them or writes one per cycle, and applies them with an update of its
-own that acts like UPDATE. An update applies the segments as they stand in
-its cycle, so the last segment write must come at least one cycle earlier.
+The fuse controller uses the chain in the steps below and starts each step
+only after the previous one has finished. Fuse commands are refused while the
+chain is busy, and chain commands while the fuse controller is busy, so the
+two never use the chain at the same time.
 
-For PROGRAM the chain controller tells the fuse controller which instances
-qualify and returns the latest merged word of the instance that the fuse
-controller selects. That word is registered. It belongs to the instance
-selected in the previous cycle.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - Clear
+     - Clears every segment. ``CHAIN_STATUS.valid`` falls.
+   * - Capture
+     - Acts as CAPTURE while ``RA_STATUS.valid`` is 1 (PROGRAM only).
+   * - Update
+     - Acts as UPDATE and sets ``CHAIN_STATUS.valid`` (end of a good load).
+   * - Open
+     - Starts a rotation. Nothing shifts until the first advance.
+   * - Advance to instance t
+     - The rotation runs until segment t has passed the controller and then
+       pauses. A load puts the record's word, compressed, in place of
+       segment t. PROGRAM collects segment t, expanded. Each target of a
+       rotation lies above the previous one, and all targets of one rotation
+       are either substituted (load) or collected (PROGRAM), never mixed.
+   * - Close
+     - The rotation runs on until it has made all of its ``CHAIN_LEN`` + 1
+       shifts.
+
+A clear, capture or update given in cycle t reaches the segments at the end of
+cycle t + 3, and an update changes ``o_mem_repair`` in cycle t + 4. Over one
+rotation the fuse controller waits on the chain, from each advance to its
+answer and from the close to the end of the rotation, for ``CHAIN_LEN`` + 4
+cycles in all, plus one cycle for each record of an instance without spares.
+A rotation of the fuse controller therefore adds at most ``CHAIN_LEN`` + 16
+cycles to the command besides its pauses, as long as a fuse segment holds at
+most 12 records of instances without spares. PROGRAM never writes such a
+record, so only a hand-made image can exceed the bound. How a load and
+PROGRAM use these steps is described in `Load`_ and `Programming`_.
 
 Retest
 ------
@@ -1990,24 +2138,37 @@ steps:
 
 1. After the test pass has drained, the run waits until ``RA_STATUS.valid``
    rises for the test analysis.
-2. In the next cycle the segments are loaded as by CAPTURE.
-3. In the cycle after that they are applied as by UPDATE.
-4. The retest pass then starts. ``RETEST_VERDICT`` reads "not run",
-   ``RA_STATUS.valid`` clears and ``RA_STATUS[2]`` is set.
+2. The segments are loaded as by CAPTURE, which takes the merged word of
+   every instance whose test verdict is clean or repairable.
+3. In the cycle after the capture is given, the update is given as by
+   UPDATE. It follows the capture through the fan-out tree, so it reaches
+   the segments one cycle after the capture and applies the captured words.
+4. The retest pass starts 5 cycles after the update is given, once every
+   wrapper holds its new word. ``RETEST_VERDICT`` reads "not run", ``RA_STATUS.valid``
+   clears and ``RA_STATUS[2]`` is set.
 
-``CHAIN_STATUS.busy`` is 1 from step 2 until the retest pass starts, and
-``CHAIN_STATUS.captured`` is 0 again afterwards. ``RA_STATUS[2]`` is cleared
-at START, so a retest run that ends before its retest pass leaves it at 0.
+Steps 2 and 3 each stay within the bound of the matching command.
+``CHAIN_STATUS.busy`` is 1 from step 2 until the retest pass starts. After
+that ``CHAIN_STATUS.captured`` is 0 again and ``CHAIN_STATUS.valid`` is 1.
+``RA_STATUS[2]`` is cleared at START, so a retest run that ends before its
+retest pass leaves it at 0.
 
-An ABORT ends the wait. From the cycle in which the ABORT write is accepted
-nothing more is loaded or applied, and the retest pass does not start. A
-capture already made stays in the segments with ``CHAIN_STATUS.captured``
-set, and an update already made stays applied. The run ends with
+An ABORT ends the wait, and the retest pass does not start. No step starts in
+or after the cycle in which the ABORT write is accepted, and a step that
+started earlier completes. The applied repair is therefore either the one
+from before the run or the captured one, for every instance alike, and
+``o_mem_repair`` changes no later than 8 cycles after the ABORT write is
+accepted. A capture
+that was made but not applied stays in the segments with
+``CHAIN_STATUS.captured`` and ``CHAIN_STATUS.valid`` set. ``done`` can rise
+before a step in progress has finished, and ``CHAIN_STATUS.busy`` stays high
+until it has. The run ends with
 ``aborted`` = 1, ``RA_VERDICT`` keeps the test pass verdicts and
 ``RETEST_VERDICT`` reads "not run". As after any aborted run,
-``RA_STATUS.valid`` stays 0, so CAPTURE and PROGRAM are refused until the next
-START, and ``INST_FAIL`` and ``STATUS.fail`` describe the test pass. A core
-reset in the wait ends the run as described in `Resets in mid-operation`_.
+``RA_STATUS.valid`` stays 0 until the next START, so PROGRAM is refused and a
+CAPTURE takes the applied word of every instance. ``INST_FAIL`` and
+``STATUS.fail`` describe the test pass. A core reset in the wait ends the run
+as described in `Resets in mid-operation`_.
 
 A retest run with ``INST_SEL`` = 0 ends with error 6 before any pass, so
 nothing is captured or applied.
@@ -2119,8 +2280,8 @@ stops at the first failed check. At each header position p:
    skipped without decoding or CRC check, and the interrupted flag is set.
 5. Otherwise the commit word must decode to 0xF3CF3CF3, the other words of
    the segment must decode, the CRC must match, instance numbers must be
-   below ``NUM_INST``, and no record may enable a spare the instance does not
-   have.
+   below ``NUM_INST`` and must rise strictly from each record of the segment
+   to the next, and no record may enable a spare the instance does not have.
 6. The walk continues at p + L.
 
 Any failed check makes the image corrupt. A corrupt attempt is retried up to
@@ -2128,18 +2289,37 @@ Any failed check makes the image corrupt. A corrupt attempt is retried up to
 applied. An array of blank words only is blank, and an array of void words
 only is corrupt. Otherwise the records of good segments are applied in order,
 the last record of an instance wins, and instances without a record get the
-zero word. The words go through the chain, and the applied repair changes
-for all instances in one cycle at the end of the load.
+zero word.
 
-We clear the chain segments at the start of every attempt and stage each
-record as it is read. Only a good image ends with an UPDATE. A blank image
-applies nothing, so the applied repair stays as it was. After a corrupt last
-attempt the segments are cleared again, so a later chain UPDATE cannot apply a
-staged record.
+The records reach the wrappers through the repair chain (see
+`Fuse controller access`_). Every attempt starts by clearing the chain
+segments. Each fuse segment that the walk does not skip is streamed into the
+chain in one rotation, which pauses while words are sensed. Once the four
+words of a record have been read, the rotation runs on until the record's
+instance has passed the controller, with the record's word in place of that
+instance's chain segment, and pauses again. Chain segments pass the
+controller in ascending instance order, which is why the records of a fuse
+segment must ascend (step 5). After the last record the rotation completes,
+and then the walk continues. A check that fails inside a fuse segment still
+lets the rotation complete before the attempt ends. A later fuse segment
+streams over the chain again, so the last record of an instance wins.
 
-Each word read keeps the controller busy for S + 3 cycles, where S is
-``FUSE_SENSE``, or 1 when it is 0. An attempt therefore takes at most
-256 x (S + 3) + 4 cycles, which is 2,820 cycles at the reset values.
+Only a good image ends with an update, which sets ``CHAIN_STATUS.valid`` and
+changes the applied repair of all instances in one cycle. A blank image
+applies nothing, so the applied repair stays as it was and
+``CHAIN_STATUS.valid`` stays 0. After a corrupt last attempt the chain
+segments are cleared again and ``CHAIN_STATUS.valid`` stays 0, so no streamed
+record can be applied later.
+
+Each word read keeps the controller busy for S + 2 cycles, where S is
+``FUSE_SENSE``, or 1 when it is 0. Each fuse segment whose rotation starts,
+whether its checks pass or not, adds ``CHAIN_LEN`` + 5 cycles, and each of its
+records adds at most 4 more while the rotation runs on to that record's
+instance. Because a record takes four words, an attempt that streams G fuse
+segments takes at most 256 x (S + 3) + 4 + G x (``CHAIN_LEN`` + 16) cycles. G
+is at most 36, because a fuse segment has at least 7 words. A blank attempt at
+the reset values takes 2,562 cycles, and an attempt with one fuse segment takes
+at most 3,249 cycles in the default build.
 
 Power-on load
 ~~~~~~~~~~~~~
@@ -2166,8 +2346,8 @@ merged repair word. A repair applied with UPDATE but not found by an analysis
 of the last run is not programmed. The command runs these steps and stops at
 the first one that gives a result:
 
-1. The image is scanned like a load, with the same retries, but nothing is
-   staged or applied. A corrupt image gives "image corrupt".
+1. The image is scanned like a load, with the same retries, but the chain is
+   not used and nothing is applied. A corrupt image gives "image corrupt".
 2. If no instance qualifies, the result is "nothing to do".
 3. The segment is placed at the image end. If the word there has a set bit
    outside the header codeword, that word is voided first and the segment
@@ -2175,6 +2355,20 @@ the first one that gives a result:
    word 255, the result is "no room". A word there that no longer reads
    blank gives "verify failed". Nothing is written in any of these cases.
 4. The words are written in address order, header first and commit last.
+
+The records come from the chain. Once steps 1 to 3 have passed, and before
+any word is written, PROGRAM performs a capture of its own as CAPTURE does,
+which sets ``CHAIN_STATUS.valid`` and ``CHAIN_STATUS.captured``. It writes the
+header, whose length follows from the number of qualifying instances, and then
+rotates the chain once. The rotation runs until the next qualifying instance
+has passed the controller, takes that instance's chain segment, expanded, as
+the record's word, and pauses while the record's four words are programmed.
+After the last record the rotation completes, and the CRC and commit words
+follow. A verify failure in a record still lets the rotation complete before
+the command ends. With N records the rotation adds at most ``CHAIN_LEN`` +
+4N + 8 cycles to the time spent on the fuse macro. PROGRAM leaves the captured words in the chain without
+applying them, and a PROGRAM that ends in steps 1 to 3 leaves the chain as it
+was.
 
 Each word is read before its pulses, and a word that is not blank then ends
 the command with "verify failed" without a pulse. Only target bits that read
@@ -2431,7 +2625,13 @@ reported: step budget, program counter range, illegal opcode, stack overflow,
 stack underflow. The budget comes first because the instruction is never
 executed. When an accepted ABORT reaches the sequencer in the cycle in which
 an instruction would raise an error, the abort is taken, ``aborted`` = 1 and
-no error is reported.
+no error is reported. An ABORT accepted later, while the run drains after
+errors 1 to 5, sets ``aborted`` = 1 and keeps the error and its code. It
+never delays ``done``.
+
+A run with error 6 always ends with ``aborted`` = 0. An ABORT accepted while
+such a run is busy changes nothing, so ``RA_STATUS.valid``, which error 6
+raises, stays 1.
 
 Resets in mid-operation
 =======================
@@ -2443,11 +2643,23 @@ Resets in mid-operation
 * **Core reset during fuse programming.** The pulse in progress ends at once.
   The segment has no commit word, so the next load skips it. A header left
   partial needs RECOVER before the next PROGRAM. A commit word left partial
-  also needs RECOVER, which completes the segment.
-* **Core reset during a chain operation.** Segments are lost, and the applied
-  repair is unchanged because only UPDATE writes it.
+  also needs RECOVER, which completes the segment. The chain is cleared as
+  below, and the applied repair is unchanged.
+* **Core reset during a chain operation** (a host command, the retest
+  hand-over, or a rotation of a load or of PROGRAM, running or paused). A
+  rotation stops at once and every chain segment is cleared. ``CHAIN_STATUS``,
+  ``CHAIN_INST`` and the window return to 0. The applied repair is unchanged,
+  except that an UPDATE that had already reached the wrappers has changed all
+  instances, never only some. UPDATE is then refused until a CAPTURE, or a
+  load that ends with an update, sets ``CHAIN_STATUS.valid`` again.
+* **Core reset during a load.** The chain is cleared as above, and the
+  applied repair is unchanged because a load applies only at its end.
 * **Core reset or ``i_por_n`` during a power-on load.** The load restarts once
   core reset is released, because the pending flag stays set.
+* **TAP reset during a chain operation, a load or PROGRAM.** The operation
+  runs in the core domain and completes as if no reset had come. Only the
+  response of a REGACC request still in the handshake is affected, as the
+  bridge table below describes.
 
 Bridge
 ------
@@ -2549,6 +2761,11 @@ outcome. "Busy" means ``STATUS.busy``.
      - No effect. The run ends normally.
    * - ABORT and an error in the same cycle
      - The abort is taken, ``aborted`` = 1 and no error is reported.
+   * - ABORT while a run drains after errors 1 to 5
+     - ``aborted`` = 1, the error and its code are kept. ``done`` is never
+       delayed by the ABORT.
+   * - ABORT while a run with ``INST_SEL`` = 0 (or ``ROM_SEL`` = 0) is busy
+     - Accepted, no effect. The run ends with error 6 and ``aborted`` = 0.
    * - RESUME when not stopped (idle, running, or still draining toward a
        stop)
      - Refused.
@@ -2562,8 +2779,8 @@ outcome. "Busy" means ``STATUS.busy``.
      - Live values at the cycle the read is served. The order is free.
    * - Microcode written while busy
      - Refused. The store is unchanged.
-   * - Verdict or repair word read while the search runs
-     - Not yet finished instances read "not run" and repair word 0.
+   * - Verdict read while the search runs
+     - Not yet finished instances read "not run".
    * - START while the previous run's search still runs
      - Accepted. The old search is dropped.
    * - Fuse command while busy, or START while a fuse command runs
@@ -2571,11 +2788,29 @@ outcome. "Busy" means ``STATUS.busy``.
    * - Power-on load during a run
      - Cannot happen. The load starts only as core reset ends, and a run
        cannot start while the load runs.
-   * - Chain command while busy, while the fuse controller is busy, or while
-       the chain is busy
+   * - Chain command while busy, while the fuse controller is busy (also
+       while its rotation is paused), or while the chain is busy
      - Refused.
-   * - PROGRAM or CAPTURE while ``RA_STATUS.valid`` is 0
+   * - START or fuse command while the chain is busy, including a step of
+       the retest hand-over that finishes after ``done``
      - Refused.
+   * - PROGRAM while ``RA_STATUS.valid`` is 0
+     - Refused.
+   * - CAPTURE while ``RA_STATUS.valid`` is 0 (search still running, after
+       an aborted run, after core reset)
+     - Accepted. Every instance takes its applied word.
+   * - UPDATE while ``CHAIN_STATUS.valid`` is 0 (after core reset, after a
+       blank or corrupt load)
+     - Refused.
+   * - ``CHAIN_INST`` or ``CHAIN_WORD*`` written while SHIFT or REPLACE runs
+     - Refused. At any other time the write is performed and clears
+       ``CHAIN_STATUS.window``.
+   * - ``CHAIN_WORD*`` read while SHIFT runs
+     - Returns the old or the new window, because SHIFT writes all three
+       words in one cycle.
+   * - ABORT during the retest hand-over
+     - No capture or update starts from the cycle of the ABORT, and one
+       already started completes. See `Retest`_.
    * - LOAD while the search of the last run still runs
      - Performed. The search result is not affected.
    * - ``IRQ_STATUS`` clear in the same cycle as a set event
@@ -2589,7 +2824,7 @@ outcome. "Busy" means ``STATUS.busy``.
        An APB transfer that starts in those cycles waits with ``o_pready``
        low and is then served against reset values. A TAP request that was
        already high gets ``met_reset`` and is not performed. Applied repair
-       is unchanged.
+       is unchanged, and ``CHAIN_STATUS`` reads 0.
    * - Access in the first cycle after ``i_por_n`` ends
      - As for ``i_rst_n``. The power-on load starts in that cycle, so
        ``STATUS.fuse_busy`` reads 1 and START, chain and fuse commands are

@@ -8,14 +8,37 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` (layout of the pnr build with the ASAP7 fakeram macros) and the
-  gate-level start-from-X check in Icarus have not been run. Synthesis and
-  post-synthesis timing (``make synth``) were run, see ``syn/timing.rst``.
-* The pnr build has no top-level run. It is linted, elaborated and
-  synthesized.
-* The bridge's handshake levels leaving reset from X have been shown in RTL
-  simulation with random initial values only, because the gate-level check
-  has not been run.
+* ``make pnr`` (layout of the pnr build with the ASAP7 fakeram macros) has
+  not been run. Synthesis and post-synthesis timing (``make synth``) were run,
+  see ``syn/timing.rst``. ``scripts/pnr_report.py`` was run on the flow's
+  stock gcd design only.
+* ``scripts/pnr_report.py`` needs the per-corner report that
+  ``scripts/pnr_timing.tcl`` writes, because the flow's own reports give each
+  clock's worst path over all corners only. ``syn/config.mk`` must name it as
+  ``POST_FINAL_REPORT_TCL``. Until then ``make pnr`` stops on the missing
+  report.
+
+Gate level
+==========
+
+* The TCK side of the bridge is reset only on TCK edges. When the core resets
+  end before TCK has run with ``i_trst_n`` low, at power-up or with TCK
+  stopped, the core samples an unknown request level. In the netlist run from
+  X in Icarus with the core resets released after two i_clk edges, the
+  register file, scheduler and sequencer state became unknown within 40
+  cycles and stayed so, and STATUS read 0x000x0XXX after 23,000 cycles. The
+  specification gives no order of the resets at power-up, so ``make xcheck``
+  and ``make gate`` hold the core resets until four rising edges of TCK have
+  passed.
+* The netlist fails March C- in Verilator 5.052 with the same ASAP7 cell
+  models. Every macro fails most of its reads, while the register accesses,
+  IDCODE and the functional path pass, and Icarus passes March C- on the same
+  netlist. In a small case Verilator's table primitives change their outputs
+  before an ``always_ff`` on the same edge reads them, which is why the
+  fakeram models sample at the falling edge, but that change did not remove
+  the failure and its cause was not found. The gate-level runs therefore use
+  Icarus, and the harness cases (model comparison, the TAP run with a
+  stuck-at cell) do not run on the netlist.
 
 Test results
 ============
@@ -34,6 +57,15 @@ Mutants
 * The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2 and 6
   of the default build, one per read latency. The other instances differ in
   data-path parameters only and are not proved.
+* Mutants M49 and M58 change no output of the repair chain. Only assertions
+  kill them: M49 sets ``closing_r`` out of reset, which
+  ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,
+  and M58 gives every level of the command tree one node per instance, which
+  the tree's check of a single root node rejects.
+* A row is applied to the line nearest its recorded number that holds its old
+  text. Where that text occurs more than once in a file, an edit above the row
+  can move it onto another copy, so the line numbers of such rows must be
+  checked whenever their file changes.
 
 Limits of the specification
 ===========================
@@ -43,13 +75,11 @@ Limits of the specification
   search for the commit constant reads it), and FUSE_STATUS flags the segment
   as interrupted. The segment is never applied, so no wrong repair results.
   The fuse target's images with flips are complete images.
-* ABORT in the few cycles of the retest hand-over (capture and update after
-  the analysis is valid) cannot be reached from a host, so it is not tested.
-  The hand-over stops on an accepted ABORT in the same cycle by design.
+* A load rotation waits one cycle for each record of an instance without
+  spares, on top of ``CHAIN_LEN`` + 4 cycles. The rotation bound of
+  ``CHAIN_LEN`` + 16 therefore holds for up to 12 such records in one fuse
+  segment. Only a hand-made image has them, because PROGRAM never writes a
+  record for an instance without spares, and no build has more than 8.
 * Assertions can fire in the first two cycles from random initial state,
   before the reset synchronizer output is known. The suites that check
   assertions count them from the end of the first reset.
-* An ABORT accepted in the few drain cycles of a run with ``INST_SEL`` = 0
-  ends it with both ``aborted`` and error 6. ``RA_STATUS.valid`` then rises
-  for one cycle and falls again, because the aborted rule wins. No test
-  covers this case.

@@ -3,9 +3,9 @@ Verification
 ============
 
 We verify the block at two levels. The hardest units (TAP with its bridge,
-sequencer, memory wrapper, redundancy analysis) and the small control units
-(register file, scheduler, fabric) have testbenches of their own, run in
-Verilator with assertions on. The whole block runs in a C++ Verilator harness
+sequencer, memory wrapper, redundancy analysis, repair chain, fuse
+controller) and the small control units (register file, scheduler, fabric)
+have testbenches of their own, run in Verilator with assertions on. The whole block runs in a C++ Verilator harness
 with bus-functional models and behavioral memories, against a transaction-level
 reference model. Expected values come from the testbenches' own computations
 or from the reference model, never from the design.
@@ -43,6 +43,25 @@ START is refused while it runs. Assertions can fire in the first two cycles
 from random state, before the reset synchronizer output is known, so the
 suites that check assertions count them from the end of the first reset.
 
+Layout top
+----------
+
+The pnr build is also run through its layout top ``cmb_pnr_top``, which
+carries the eight ASAP7 fakeram macros. ``dv/tb/pnr/cmb_tb_top.sv`` wraps it
+under the harness's top name, so the same harness binds to it, and
+``dv/tb/pnr`` holds behavioral models of the four macro shapes under the
+macros' own module names. A model is a one-port memory with a read latency of
+one cycle and no write mask, whose read data changes only on a read. It
+samples its pins at the falling edge of the clock and acts at the rising edge,
+because in a zero-delay gate-level run the cell flops that drive the pins
+change in the same time step as the rising edge. The harness memories see no
+traffic in this build.
+
+A model takes one stuck-at cell from plusargs: ``+fakeram_stuck`` with a
+fragment of its instance path (``g_mem[4]``, for example), ``+stuck_addr``,
+``+stuck_bit`` and ``+stuck_value``. The fragment is the same in the RTL and in
+the netlist, so one run works on both.
+
 Memory models
 -------------
 
@@ -75,7 +94,12 @@ from first principles and a model of the specified analysis that predicts the
 verdict and the repair word. ``dv/model/cmb_fuse_image.cpp`` is an
 independent Hsiao (39,32) codec, CRC-32C, image builder and load model,
 checked against the worked example and the CRC check value of the
-specification.
+specification. ``dv/model/cmb_chain_model.cpp`` models the repair chain as the
+host sees it between commands: the segments compressed to each instance's
+spares, the window, ``CHAIN_INST``, the status flags and the applied words,
+with CAPTURE by the verdict rule, the clear and update of a load and the
+retest hand-over. It also holds the specification's bounds, against which the
+tests check the measured busy times.
 
 Suites
 ======
@@ -105,7 +129,8 @@ Suites
      - every instruction class and op kind, nested loops to depth 4, hammer,
        pauses including a 2^32 - 1 count checked through the counter, every
        error code, per-group budget and LFSR, abort and restart with the same
-       slot stream and cycle count, random hold with the stream checked after
+       slot stream and cycle count, ABORT in every cycle of a run with an empty
+       selection and in the drain after an error, random hold with the stream checked after
        removing held cycles, element-boundary gaps, the ROM listing, March C-
        cycle count on 4,096 words
      - default, max
@@ -145,6 +170,14 @@ Suites
        (test-max-all), a core reset in mid-run followed by a clean run;
        results compared with the model
      - lean, max
+   * - test-pnr
+     - the layout top with the fakeram models: the instance table and BUILD,
+       a functional write and read through every macro with the read data
+       held across a write, March C- on all eight macros over APB with
+       RUN_CYCLES within 10N + 64 of the 2,048-word macro, and the same run over
+       the TAP with a stuck-at cell in instance 4 that fails in that instance
+       only; results compared with the model
+     - pnr
    * - test-campaign-model
      - 5,000 single- and two-cell static faults on fixed seeds against the
        built-in set in the reference model, coverage and every miss printed
@@ -199,6 +232,64 @@ Top-level tests
    * - openocd
      - OpenOCD over remote_bitbang reads IDCODE and the ID register
 
+Gate level
+==========
+
+``make gate`` and ``make xcheck`` run the synthesized netlist of
+``cmb_pnr_top`` (``make synth-pnr``, or any netlist named by ``GATE_NETLIST``)
+in Icarus, outside CI. They read the ASAP7 cell models of the flow (the
+``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``) and
+the fakeram models, and they fail when the netlist or the cell models are
+missing. Both run ``dv/gate/cmb_gate_tb.sv``, in which every net starts at X
+and nothing has an initial value:
+
+* All three resets are low from the start, with both clocks running. The core
+  resets rise after four rising edges of TCK, then ``i_trst_n``.
+* The bench reads IDCODE, waits for the power-on load of a blank fuse array,
+  reads ID over APB and over the TAP bridge, and runs March C- with the done
+  interrupt enabled. It checks done, fail, ``o_irq``, STATUS, INST_FAIL, every
+  FAIL_COUNT and RUN_CYCLES against 10N + 64 of the deepest selected macro.
+* In the middle of every i_clk cycle it samples each control output
+  (``o_tdo_en``, ``o_pready``, ``o_pslverr``, ``o_fuse_sense``,
+  ``o_fuse_pgm``, ``o_irq``, ``o_repair_valid``, ``o_busy``, ``o_done``,
+  ``o_fail``, ``o_test_mode`` and the ``ce_in`` and ``we_in`` pins of every
+  macro) and prints the first cycle at which it is known. A core output must be
+  known after the first rising edge of i_clk with the core resets low (cycle
+  1), and ``o_tdo_en`` at once (cycle 0), because ``i_trst_n`` clears the TDO
+  stage without a clock. An output that becomes unknown again fails.
+
+``make xcheck`` runs March C- on instance 3 (64 words) and ``make gate`` on all
+eight macros. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
+``+expect_fail`` giving the instances that must fail.
+
+.. list-table:: Results on the synthesized netlist (110,972 cells)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Cycles
+   * - ``make xcheck``
+     - 51 checks pass. ``o_tdo_en``, ``o_pready``, ``o_pslverr``,
+       ``o_fuse_sense`` and ``o_fuse_pgm`` are known at cycle 0, every other
+       control output and macro pin at cycle 1, and none becomes unknown
+       again. The power-on load ends by cycle 2,901 and March C- on instance 3
+       takes 658 cycles (limit 704). About 4 minutes.
+     - 4,676
+   * - ``make gate``
+     - 51 checks pass, with the same first known cycles. March C- on all eight
+       macros ends without fail in 20,498 cycles (limit 20,544), the count of
+       the RTL run in test-pnr. About 21 minutes.
+     - 24,516
+   * - ``make gate`` with the stuck-at cell of test-pnr (instance 4, word
+       63, bit 20, stuck at 1, ``+expect_fail=10``)
+     - 51 checks pass. INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as the
+       reference model predicts in test-pnr.
+     - 24,516
+
+The C++ harness does not run the netlist. Built in Verilator with the same
+cell models, the netlist fails March C- in every macro while Icarus passes it,
+see the known issues.
+
 Cover points
 ============
 
@@ -217,6 +308,15 @@ Cover points
 * ``c_stopped``: a run stopped in stop mode
 * ``c_resume``: a RESUME accepted
 * ``c_abort_stopped``: an ABORT while stopped
+* ``c_chain_replace``: a REPLACE rotation of the chain completed
+* ``c_chain_collect``: a SHIFT rotation loaded the window from the segment of
+  CHAIN_INST
+* ``c_chain_update_invalid``: an UPDATE refused only because the chain
+  contents are not valid
+* ``c_fuse_rotation_load``: a fuse image bit substituted into the chain during
+  a load
+* ``c_fuse_rotation_program``: a segment collected from the chain for
+  programming
 * ``c_fuse_pulse_cut``: a program pulse ended by a reset
 
 Suites of the option units
@@ -236,6 +336,31 @@ Suites of the option units
        row and column, garbage, a fault at the last word on a down count,
        pass start and reset in mid-search, the search time bound
      - unit
+   * - unit-chain
+     - chain controller, fan-out tree and segments against the bench's own
+       copy of every segment: CAPTURE with and without analysis, UPDATE,
+       SHIFT and REPLACE of every instance and of the numbers past the last,
+       fuse load rotations ended by an update, a rotation without records, a
+       load of every instance in one rotation, PROGRAM rotations that collect
+       the captured words, random command sequences, a core reset in
+       mid-rotation that keeps the applied repair; busy of every command and
+       the fuse rotation waits against the bounds, printed as figures with
+       the ``o_mem_repair`` delay of UPDATE
+     - default, max, pnr
+   * - unit-fuse
+     - fuse controller with its macro port against the image model, with a
+       behavioral chain controller that checks every step against the order
+       rules of the interface: loads of one segment and of every instance in
+       one segment, the last record winning, records out of order or
+       repeated, order across segments, a check failing inside a streamed
+       segment (uncorrectable record word, CRC, instance past the build,
+       missing spare) with its rotation still completed, blank, partial commit
+       and interrupted segments not streamed, the power-on load with a core
+       reset in a paused rotation, 60 random images; PROGRAM on a blank array,
+       append then load, a voided append position, every instance, a verify
+       failure in a record, no capture before the checks; every attempt within
+       the load bound
+     - default, max, pnr
    * - test-diag-model
      - the fail-list model against hand-worked runs
      - none
@@ -260,16 +385,71 @@ Suites of the option units
        over remote_bitbang; the unmapped log registers of the lean build
      - default, lean
    * - test-repair-ra, test-repair-builtin
-     - random fault maps on memories with spares; verdicts, repair words,
-       INST_FAIL and FAIL_COUNT against the models, read over TAP and APB,
+     - random fault maps on memories with spares; verdicts, INST_FAIL and
+       FAIL_COUNT against the models, the repair words read through CAPTURE
+       and one SHIFT per instance and then applied by UPDATE, over TAP and
+       APB, CAPTURE during the search, reads of 0x200 to 0x27F refused,
        RA_STATUS.valid after done without delaying it, START during a search
      - default
    * - test-repair-chain, test-repair-retest, test-repair-reset
-     - CAPTURE, SHIFT, REPLACE and UPDATE with their refusals and cycle limits,
-       core and TAP reset during a shift; retest runs with the applied repair
-       equal to the analyzed one, a faulty spare found by the retest (SR-2),
-       garbage memory; each reset alone with functional traffic on repaired
-       rows (DR-8)
+     - CAPTURE with and without valid analysis, SHIFT, REPLACE and UPDATE with
+       their refusals and busy bounds, UPDATE refused until the content is
+       valid, ``CHAIN_INST`` past the instances, chain commands refused during
+       a run and during the power-on load, core and TAP reset during a SHIFT;
+       retest runs with the applied repair equal to the analyzed one, a faulty
+       spare found by the retest (SR-2), garbage memory, a fault at the last
+       word on a down count; each reset alone with functional traffic on
+       repaired rows (DR-8), and an access in the first cycle after
+       ``i_rst_n``
+     - default
+   * - test-chain-serial, test-chain-serial-max
+     - the serial chain at the top against the chain model: segment lengths
+       and ``CHAIN_LEN`` of the build, random words REPLACEd, read back by
+       SHIFT and applied by UPDATE over APB and TAP, with ``o_mem_repair`` of
+       every instance changing in one cycle, SHIFTs in random order, fields of
+       absent spares, ``CHAIN_INST`` past the instances (default) and the
+       instances without spares (max), ``CHAIN_STATUS.valid`` after resets,
+       loads, PROGRAM and retest runs with UPDATE refused while it is 0,
+       REPLACE after a core reset and CAPTURE (CR-2), CAPTURE after runs over
+       every instance, a subset and none (error 6), CAPTURE without valid
+       analysis during the search and after an ABORT, CAPTURE after a retest
+       run, busy of every command against its bound and refusals while a
+       rotation runs. On max the cases read and write only the first and
+       last instances and those without spares, because its rotations are
+       long.
+     - default, max
+   * - test-chain-fuse
+     - fuse images through the chain: the last record winning over segments
+       with a void word and an interrupted segment between them, the first
+       and last instance in each of eight segments, every instance in two
+       segments, bits 31:30 of record word 3, records out of order or
+       repeated (CR-1), which leave the chain cleared and UPDATE refused,
+       also at power-on; a repair-and-retest run, PROGRAM and a power-on load
+       (CR-3); ``CHAIN_STATUS.busy`` low while a load or PROGRAM uses the
+       chain; PROGRAM of instances spread over the chain, first and last
+       included, read back by a load (CR-1)
+     - default
+   * - test-chain-reset, test-chain-reset-max
+     - a core reset in mid-rotation of SHIFT and REPLACE at every cycle near
+       the start and the end of the rotation, then CAPTURE and an UPDATE that
+       changes nothing; an UPDATE over the TAP whose Update-DR falls in the
+       first TCK cycles after a core reset; a TAP reset alone in mid-rotation;
+       a core reset at points of a LOAD, which is not restarted and keeps the
+       applied repair and the last result; a core reset or ``i_por_n`` at
+       points of the power-on load (CR-4), which restarts, with START and
+       chain commands refused until it ends; a core reset at points of a
+       PROGRAM; a TAP reset during the rotations of a load and of PROGRAM; a
+       core reset swept over the retest hand-over, after which every instance
+       keeps its old repair or every one has the captured one; an access in
+       the first cycle after each of these core resets. The max suite runs the rotation and
+       power-on cases at a few points of its long chain.
+     - default, max
+   * - test-retest-abort
+     - ABORT written in every cycle from the end of the test pass to the start
+       of the retest pass, with the applied repair, verdicts and chain status
+       after each run; ABORT in every cycle of a run with ``INST_SEL`` = 0,
+       with STATUS read in every cycle after it, and a retest run with
+       ``INST_SEL`` = 0.
      - default
    * - test-fuse-image
      - the independent codec and CRC against the specification's example
@@ -279,11 +459,14 @@ Suites of the option units
        applied exactly, two to four flips in a word or spread over words
        flagged and not applied, counts printed), the header cases of DR-10 and
        SR-4, all-zero and all-one arrays, retries, READ, the power-on load with
-       both resets (SR-1), IRQ_STATUS.fuse
+       both resets (SR-1), IRQ_STATUS.fuse; the busy time of every LOAD
+       against the specification's bound and ``CHAIN_STATUS`` after it
      - default
    * - test-fuse-program, test-fuse-cut
      - wafer sort and final test programming with the merged repair applied at
-       power-on, weak and stray bits, no room, nothing to do, the void rule;
+       power-on, the analysis words read through CAPTURE and SHIFT, the chain
+       left captured and unapplied by PROGRAM and untouched when it has
+       nothing to do, weak and stray bits, no room, the void rule;
        a power cut or core reset after every pulse of a PROGRAM, then load,
        RECOVER and a later PROGRAM (DR-9, SR-3)
      - default
@@ -296,18 +479,170 @@ Suites of the option units
      - fail capture over several groups with stops across group changes and
        the reserved record bits, log reads racing the count, core reset with
        records in flight, MODE written while idle, error endings with fails
-       pending, ABORT and RESUME back to back, analysis over groups and stops,
-       and sparse fails without hold
+       pending, ABORT and RESUME back to back, analysis over groups and stops
+       with the words read through CAPTURE and SHIFT, and sparse fails without
+       hold
      - default
    * - test-audit-repair
      - ABORT and core reset in the retest hand-over, segments after good,
-       blank and corrupt loads, PROGRAM after a retest run, two flips at every
-       word of an image, retest over several groups, analysis registers after
-       a ROM run and with INST_SEL = 0, after error endings 1 to 5 and after
-       ABORT at several points of a run
+       blank and corrupt loads with UPDATE refused after a corrupt one,
+       PROGRAM after a retest run, two flips at every word of an image, retest
+       over several groups, analysis registers and the words that CAPTURE
+       takes after a ROM run and with INST_SEL = 0, after error endings 1 to 5
+       and after ABORT at several points of a run
      - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with
        faults against the model and every register and port of the absent
        option as the specification's option table says
      - default variants
+
+Formal proofs
+=============
+
+``make formal`` proves small wrappers in ``formal/`` with SymbiYosys and then
+runs the same wrappers in a random Verilator bench (``formal/cmb_fv_bench.sv``).
+A wrapper takes all its free inputs from one stimulus word, instantiates the
+RTL unit and adds the ghost state its properties need. Yosys reads only
+immediate assertions and clocked properties of one expression, so each
+property is written in that form for the proof and again as concurrent SVA,
+and the bench checks both. The bench drives random bits for 200,000 cycles and
+fails unless each of the wrapper's four activity flags was seen at least 8
+times.
+
+Every proof is unbounded. We use PDR (``abc pdr``) where it finds the
+invariants itself, and k-induction (``smtbmc``) where the wrapper states them
+as assertions of their own. A proof passes only when sby reports PASS. A
+counterexample, an induction that does not close, an error and the 240 s
+time-out all fail the target. With two jobs the whole target takes about
+three minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - properties
+     - engine, time
+   * - seq
+     - sequencer with fetch, loop stack, element engine and ROM of the
+       default build. Each read of the microcode store returns any word
+       (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group lengths 0 to 3,
+       loop counts up to 3, pauses up to 4 cycles, hammer and walk index up
+       to 1, ROM length up to 3
+     - a group executes at most ``STEP_BUDGET`` instructions, and the next
+       one is refused with error 5; an illegal word is never executed and
+       ends the run with error 1 unless the budget or the program counter
+       range comes first; after an error no slot is issued and no
+       instruction taken, and ``done`` reports the code within DRAIN + 1
+       cycles that are neither held nor waiting for fail capture; at most two
+       cycles without issue between two instructions; a run with an empty
+       selection ends with error 6 and ``aborted`` = 0, whatever ABORT does
+     - PDR, about 20 s
+   * - fuse_walk
+     - fuse load walk of the default build with the macro port, sense
+       lengths 1 and 2, any array content (every word read is free, and an
+       attempt reads each word at most once), a chain that answers after any
+       number of cycles
+     - the words are read in the order of the specification (header, commit
+       position, body, next header), so each at most once; an attempt takes
+       at most 4 cycles plus S + 3 per word read besides its waits for the
+       chain, so at most 256 x (S + 3) + 4; a failed check of the specification ends the
+       attempt corrupt; records are streamed only from a segment whose header
+       and commit word passed, each after its own instance, order and spare
+       checks, with the word and instance that were read
+     - k-induction of depth 2 (``smtbmc bitwuzla``), about 80 s
+   * - chain
+     - repair controller, chain controller, fan-out tree and three segments
+       of 19, 9 and 28 bits (``formal/cfg_chain``, ``CHAIN_LEN`` 56), with
+       the wrappers' applied repair registers. Free inputs are the chain
+       register accesses, START with or without retest, ABORT, the
+       analyses' results, the fuse controller's steps in the order the
+       interface allows, core reset and ``i_por_n``. The proof follows one
+       chain position of any value, the bench every position.
+     - every chain bit is where its rotation has taken it, and a rotation of
+       ``CHAIN_LEN`` + 1 shifts leaves every segment as it was unless a word
+       was put in its place; commands reach every segment exactly 3 cycles
+       after the root, and updates reach all wrappers in one cycle; the
+       applied words are the ones last captured, loaded or replaced, with
+       the fields of absent spares 0; SHIFT and PROGRAM collect the expanded
+       segment of their target; the window changes only by a host write or a
+       SHIFT; ``CHAIN_STATUS`` valid, captured and window as specified, and
+       UPDATE performed only while valid is 1 and refused otherwise; one
+       command at a time and none during a rotation; busy until every
+       segment has acted, within 8 cycles for CAPTURE and UPDATE and
+       ``CHAIN_LEN`` + 16 for SHIFT and REPLACE; a fuse rotation waits at
+       most ``CHAIN_LEN`` + 16 cycles on the chain, and each answer to the
+       fuse controller comes only when asked
+     - k-induction of depth 8 (``smtbmc yices``), about 65 s
+   * - hold, hold_tree
+     - two wrappers (1 bit, 2 rows) with their fail FIFOs of 16 entries,
+       the fabric and the root register. hold has two instances (W = 12),
+       and hold_tree has nine, with the two wrappers in different leaves of a
+       two-level tree (W = 13, the max build's window)
+     - no push into a full FIFO, even when the collector never pops; the
+       watched compare result leaves its FIFO with exactly the pop that its
+       place predicts and no other pop carries its tag; the fail flags in
+       the return tree are exactly the pushes not yet in the fail vector; an
+       empty FIFO never holds
+     - k-induction of depth 4 (``smtbmc yices``), about 12 s each
+   * - fabric
+     - fabric of nine wrappers (two tree levels), every slot bit free, the
+       root register with the tree's hold and a free collector hold
+     - every wrapper sees the root's slot stream and group mask exactly
+       FABRIC_LAT cycles later, idle slots of a hold included; a watched slot
+       reaches every member once, at that latency, and no wrapper at another
+       time; a hold request makes every wrapper see idle slots RETURN_LAT + 1
+       + FABRIC_LAT cycles later; fail flags and hold return in RETURN_LAT
+     - PDR, about 16 s
+   * - collector
+     - fail collector of three wrappers, log of 16 records
+     - every fail popped once, log within 16 records, stop at the Nth
+       record, progress in count mode
+     - k-induction of depth 4 (``smtbmc yices``), about 18 s
+   * - bridge
+     - TCK and core halves of the register bridge, TCK at most one sixth of
+       the core clock, either side reset at any time
+     - a TCK request is performed at most once, no request is invented, and
+       a response that claims no reset answers exactly the watched request
+     - PDR, about 80 s
+   * - fifo, regfile, fuse_port
+     - FIFO primitive of 5 entries, register file arbiter, fuse macro port
+       with lengths 1 to 8
+     - FIFO order, count and flags; one grant, no starvation, grant order;
+       sense and program apart, exact pulses, one result per operation
+     - PDR, a few seconds each
+
+Abstractions and limits:
+
+* The sequencer's free inputs stand for the register file, the scheduler,
+  fail capture, the hold and the retest hand-over. START comes only while
+  idle, ABORT only while busy, and MODE, ``STEP_BUDGET`` and the selections
+  are held during a run, as the register file keeps them. Element and pause
+  lengths are not bounded by the proof, and stack and program counter errors
+  are only ordered against the budget and illegal words. The slot streams
+  behind both are checked by unit-seq. The bench runs random programs from
+  the real store.
+* In the hold proof a wrapper is a fixed delay of WRAP_FLAG_LAT cycles from
+  slot to fail flag, as the RTL pads every read latency to it, and any
+  compare read may fail. Pops are free as long as the FIFO holds an entry,
+  which the collector proof shows. Fail data and addresses are not carried,
+  only the tag bit of the watched entry.
+* The fuse walk proof covers one attempt of the walk and the port. The
+  controller's retries and its choice between update and clear after the
+  last attempt are not in it, and neither is the chain's own rotation time
+  of at most ``CHAIN_LEN`` + 16 cycles per streamed segment. The word code
+  and the CRC step are the package's functions, which test-fuse-image checks
+  against an independent codec. The port takes S + 2 cycles per word, one
+  less than the specification allows, and the proof carries at most 14
+  cycles of unused time from one word to the next.
+* In the chain proof the fuse controller keeps one mode per rotation, so all
+  advances of a rotation either substitute or collect, as the fuse controller
+  does. Runs end without errors 1 to 6, and no ROM run is made. The
+  configuration has no instance without spares. A capture is checked against
+  the segment's own rule (the analysis valid and its verdict clean or
+  repairable). That this rule gives the words that ``RA_VERDICT`` and
+  ``RETEST_VERDICT`` name is checked in simulation by the repair
+  controller's assertion ``a_capture_rule``.
+* The fabric proof checks the broadcast and return trees only. The scheduler
+  that forms the group mask is tested by unit-ctrl.

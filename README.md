@@ -1,5 +1,7 @@
 # Coesfeld-MBIST
 
+Version 1.0 (ID register 0x434D4210, version field 1.0).
+
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
 by 144 bits, through per-instance wrappers that walk their own address space, expand the
@@ -23,13 +25,14 @@ signature. Access is through an IEEE 1149.1 TAP and an APB4 slave onto one regis
       |               +-----------+-----+    records        | background,    |<-- functional
       |               | fail collector, |<------------------| mux, compare,  |    port i
       |               | 16-record log   |                   | fail FIFO,     |
-      |               +-----------------+    compares       | applied repair)|
-      |   +--------------------+  <-------------------------+-------^--------+
-      +-->| redundancy analysis|                                    | UPDATE
-      |   | x N, repair chain  |------------------------------------+
-      |   +---------^----------+
-      |             | segments
-      |   +---------+----------+
+      |               +-----------------+                   | applied repair)|
+      |                                                     +-------^--------+
+      |   +--------------------+  serial data, command tree +-------+--------+
+      +-->| chain controller,  |--------------------------->| analysis and   |
+      |   | window, verdicts   |<---------------------------| chain segment  |
+      |   +---------^----------+  verdict, valid, busy      | x N, beside    |
+      |             | records                               | each wrapper   |
+      |   +---------+----------+                            +----------------+
       +-->| fuse controller    |<--> fuse macro
       |   +--------------------+
       +-->| ROM wrapper x R,   |--> ROM r
@@ -64,9 +67,14 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 - Redundancy analysis per instance: must-repair on accumulated distinct cells, a fault store of
   2 x spare rows x spare columns entries, seeding from the applied repair, and a sequential
   exhaustive search after the group ends that never delays the run's done.
-- Repair chain with CAPTURE, SHIFT, REPLACE and UPDATE, and repair-and-retest runs.
+- Serial repair chain: one segment beside each wrapper holding only the spares of its instance,
+  a registered command tree with one fixed latency, CAPTURE, SHIFT, REPLACE and UPDATE through a
+  window, a chain-valid state that refuses UPDATE after a core reset, and repair-and-retest runs.
+  Only single bits and the serial data pass between an instance and the controller.
 - Fuse controller: Hsiao (39,32) words, CRC-32C per segment, append-only programming with
   read-back and re-pulses, power-on load with retries, RECOVER after an interrupted program.
+  The load streams each fuse segment into the chain in one rotation, and PROGRAM takes its
+  records from the chain as it rotates.
 - ROM test: parallel address sweeps of every selected ROM into 32-bit MISRs.
 - Repair, diagnostics, ROM test and APB can each be left out by a top-level parameter.
 
@@ -77,7 +85,7 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 | default | `rtl/cmb_default.f` | 8 SRAMs (8 to 144 bits, 256 to 8192 words, non-power-of-two rows, latency 1 to 3, ECC, byte write, 0 to 4 spare rows, 0 to 2 spare columns), 1 ROM, every option |
 | lean | `rtl/cmb_lean.f` | 3 SRAMs, every option left out |
 | max | `rtl/cmb_max.f` | 32 SRAMs, one of them 64K x 144, 4 ROMs |
-| pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros used for layout |
+| pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros, no spares; layout top `cmb_pnr_top` carries the eight macros, tested with behavioral models of them in `dv/tb/pnr` |
 
 The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
 `HAS_ROM` and `HAS_APB` set to 0 by parameter override (variants `no-repair`, `no-diag`,
@@ -100,6 +108,9 @@ ccache in `build/ccache`, so a mutant copy recompiles only what its changed line
 | `make coverage` | line and branch coverage of the RTL from a subset of the top-level suites |
 | `make model` | the Murphi model of the hold protocol (Debian package rumur), outside CI |
 | `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds, outside CI |
+| `make synth-pnr` | synthesis and post-synthesis timing of the layout top with its eight macros, outside CI |
+| `make pnr` | OpenROAD flow on ASAP7 unit by unit (see below) and `scripts/pnr_report.py` over its reports, outside CI |
+| `make gate`, `make xcheck` | March C- on the synthesized layout top in Icarus, and its control outputs leaving reset from X, outside CI |
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal and coverage beside the tests. On an 8-core machine of this workplace, with other builds
@@ -124,9 +135,9 @@ running, the whole run took 24 minutes from an empty build folder: 13 for lint, 
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 of 1,848 flagged, none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
-| SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector), each property also run as SVA in a Verilator bench | every proof passes | 5 of 5 proved, 5 of 5 benches pass | `make formal` |
+| SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
 | mutant table, 45 active rows (deliberate test bugs) | every one killed or proved equivalent, at most two waived | 40 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 98.1 % of line points, 96.9 % of branch points, 13 of 13 cover points hit | `make coverage` |
-| worst setup slack at 450 MHz, slow corner, after synthesis, default build (163,057 cells) | 0 or more | +533 ps (i_clk), +3,895 ps (TCK) | `make synth-default` |
+| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 99.0 % of line points, 97.5 % of branch points, 18 of 18 cover points hit | `make coverage` |
+| worst setup slack at 450 MHz, slow corner, after synthesis, default build (157,381 cells) | 0 or more | +515 ps (i_clk), +3,895 ps (TCK); chain controller +745 ps, command tree +1,259 ps | `make synth-default` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, max build (498,606 cells) | 0 or more | +547 ps (i_clk), +3,895 ps (TCK) | `make synth-max` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error | `make model` |
