@@ -8,15 +8,22 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` (layout of the pnr build with the ASAP7 fakeram macros) has
-  not been run. Synthesis and post-synthesis timing (``make synth``) were run,
-  see ``syn/timing.rst``. ``scripts/pnr_report.py`` was run on the flow's
-  stock gcd design only.
-* ``scripts/pnr_report.py`` needs the per-corner report that
-  ``scripts/pnr_timing.tcl`` writes, because the flow's own reports give each
-  clock's worst path over all corners only. ``syn/config.mk`` must name it as
-  ``POST_FINAL_REPORT_TCL``. Until then ``make pnr`` stops on the missing
-  report.
+* ``make pnr`` has not completed. The layout top maps to 101,710 cells, so
+  the flow lays the block out unit by unit. In the first run, on a loaded
+  machine and from the sources before the serial chain, only
+  ``cmb_fuse_ctrl`` finished (routed, no DRC violation, +330.5 ps setup and
+  +32.9 ps hold at WC, see README). ``cmb_sequencer`` stopped in detailed
+  routing with 5,729 violations after its first pass (+302 ps setup after
+  global routing), and ``cmb_collector`` stopped in global routing with
+  +0.5 ps setup, which may not hold after detailed routing. The other units
+  (scheduler, register file, TAP access, APB slave, fabric, repair and chain
+  controllers, command tree and the four wrapper shapes) were not laid out.
+* ``.ci/run`` was timed on this 8-core machine only, with other work running.
+  Its time on 2 cores was not measured.
+* ``make gate`` and ``make xcheck`` were run on the netlist of the sources
+  before the serial chain and the version change (51 and 51 checks passed),
+  see ``doc/verification.rst``; they were started again on the final
+  sources, see below.
 
 Gate level
 ==========

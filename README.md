@@ -117,6 +117,20 @@ formal and coverage beside the tests. On an 8-core machine of this workplace, wi
 running, the whole run took 24 minutes from an empty build folder: 13 for lint, elab and
 `make test`, then 11 for the mutants (`.ci/run`, which prints the time of each stage).
 
+## Layout
+
+The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
+101,710 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
+`i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
+eight-macro top is synthesized and timed whole. The first layout run completed one unit, the fuse
+controller as it was before its streaming port to the serial chain was added; it has not been laid
+out again since. The other units are listed in `doc/known_issues.rst`.
+
+| unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed nets | make target |
+|---|---|---|---|---|---|---|---|---|
+| cmb_fuse_ctrl | 6,747 | 934 | 41.3 % | +330.5 / +32.9 | +642.6 / +48.7 | 0 | 6,760 of 6,760 | `make pnr-cmb_fuse_ctrl`, `make pnr` report |
+
 ## Measured results
 
 | figure | target | measured | make target |
@@ -139,5 +153,5 @@ running, the whole run took 24 minutes from an empty build folder: 13 for lint, 
 | mutant table, 45 active rows (deliberate test bugs) | every one killed or proved equivalent, at most two waived | 40 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 99.0 % of line points, 97.5 % of branch points, 18 of 18 cover points hit | `make coverage` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, default build (157,381 cells) | 0 or more | +515 ps (i_clk), +3,895 ps (TCK); chain controller +745 ps, command tree +1,259 ps | `make synth-default` |
-| worst setup slack at 450 MHz, slow corner, after synthesis, max build (498,606 cells) | 0 or more | +547 ps (i_clk), +3,895 ps (TCK) | `make synth-max` |
+| worst setup slack at 450 MHz, slow corner, after synthesis, max build (477,008 cells) | 0 or more | +427 ps (i_clk), +3,895 ps (TCK); chain controller +677 ps, command tree +1,040 ps | `make synth-max` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error | `make model` |
