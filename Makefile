@@ -500,7 +500,7 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	$(ORFS) BUILD=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 # LAYOUT OF THE PNR BUILD (outside CI)
-# The layout top with its eight fakeram macros maps to about 111,000 cells,
+# The layout top with its eight fakeram macros maps to about 102,000 cells,
 # beyond what routes in this machine's memory, so it is synthesized and timed
 # whole (`make synth-pnr`) and laid out unit by unit from the same config and
 # SDC (`make pnr`). A wrapper unit is named with its instance, one per macro
@@ -509,7 +509,8 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 PNR_DIR    ?= $(BUILD_DIR)/pnr-run
 PNR_CORES  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 PNR_UNITS  ?= cmb_sequencer cmb_scheduler cmb_collector cmb_regfile cmb_tap_access cmb_apb_slave \
-	cmb_fabric cmb_fuse_ctrl cmb_repair_ctrl cmb_wrapper_0 cmb_wrapper_3 cmb_wrapper_5 cmb_wrapper_7
+	cmb_fabric cmb_fuse_ctrl cmb_repair_ctrl cmb_chain_ctrl cmb_chain_tree cmb_wrapper_0 cmb_wrapper_3 \
+	cmb_wrapper_5 cmb_wrapper_7
 PNR_FLOW    = env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES) BUILD=pnr
 unit_args   = $(if $(filter cmb_wrapper_%,$(1)),UNIT=cmb_wrapper INST=$(patsubst cmb_wrapper_%,%,$(1)),UNIT=$(1))
