@@ -20,10 +20,6 @@ Checks not run yet
   controllers, command tree and the four wrapper shapes) were not laid out.
 * ``.ci/run`` was timed on this 8-core machine only, with other work running.
   Its time on 2 cores was not measured.
-* ``make gate`` and ``make xcheck`` were run on the netlist of the sources
-  before the serial chain and the version change (51 and 51 checks passed),
-  see ``doc/verification.rst``; they were started again on the final
-  sources, see below.
 
 Gate level
 ==========

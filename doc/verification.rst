@@ -262,7 +262,7 @@ and nothing has an initial value:
 eight macros. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
 ``+expect_fail`` giving the instances that must fail.
 
-.. list-table:: Results on the synthesized netlist (110,972 cells)
+.. list-table:: Results on the synthesized netlist (110,972 cells before the serial chain; the two fault-free runs were repeated on the final netlist of 101,710 cells with 51 checks passing each)
    :header-rows: 1
 
    * - Run
