@@ -513,9 +513,11 @@ times.
 Every proof is unbounded. We use PDR (``abc pdr``) where it finds the
 invariants itself, and k-induction (``smtbmc``) where the wrapper states them
 as assertions of their own. A proof passes only when sby reports PASS. A
-counterexample, an induction that does not close, an error and the 240 s
+counterexample, an induction that does not close, an error and the 900 s
 time-out all fail the target. With two jobs the whole target takes about
-three minutes.
+three minutes on an idle machine. The bridge proof once ran past an earlier
+240 s time-out beside a loaded test stage, so the time-out leaves room for
+that.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 240
+timeout 900
 # k-induction of length 4, so the proof is unbounded
 depth 4
 
