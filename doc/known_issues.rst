@@ -18,8 +18,12 @@ Checks not run yet
   +0.5 ps setup, which may not hold after detailed routing. The other units
   (scheduler, register file, TAP access, APB slave, fabric, repair and chain
   controllers, command tree and the four wrapper shapes) were not laid out.
-* ``.ci/run`` was timed on this 8-core machine only, with other work running.
-  Its time on 2 cores was not measured.
+* ``.ci/run`` was timed on this 8-core machine only, with a synthesis and a
+  gate-level simulation running beside it: 35 minutes and 154 CPU minutes,
+  against 30 minutes on 8 cores. Its time on 2 cores (target 100 minutes) was
+  not measured. In that run the bridge proof ran past its 240 s guard (it
+  passes in 43 s alone), so the run counted one failure; the guard is now
+  900 s.
 
 Gate level
 ==========

@@ -113,9 +113,12 @@ ccache in `build/ccache`, so a mutant copy recompiles only what its changed line
 | `make gate`, `make xcheck` | March C- on the synthesized layout top in Icarus, and its control outputs leaving reset from X, outside CI |
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
-formal and coverage beside the tests. On an 8-core machine of this workplace, with other builds
-running, the whole run took 24 minutes from an empty build folder: 13 for lint, elab and
-`make test`, then 11 for the mutants (`.ci/run`, which prints the time of each stage).
+formal beside the tests, and prints the wall time and CPU minutes of each stage. On an 8-core
+machine of this workplace, with a synthesis and a gate-level simulation running beside it, the
+last run from an empty build folder and an empty HOME took 35 minutes and 154 CPU minutes
+(test 88.5, mutants 56.2, formal 5.0, lint and elab 3.1, coverage 1.0) and passed 4,062 checks.
+The bridge proof ran past its former 240 s guard in that run and passed in 43 s alone; the
+guard is now 900 s. The time on 2 cores was not measured (see the known issues).
 
 ## Layout
 
