@@ -153,7 +153,7 @@ out again since. The other units are listed in `doc/known_issues.rst`.
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 of 1,848 flagged, none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
 | SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
-| mutant table, 45 active rows (deliberate test bugs) | every one killed or proved equivalent, at most two waived | 40 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
+| mutant table, 50 active rows of 58 (deliberate test bugs; retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 99.0 % of line points, 97.5 % of branch points, 18 of 18 cover points hit | `make coverage` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, default build (157,381 cells) | 0 or more | +515 ps (i_clk), +3,895 ps (TCK); chain controller +745 ps, command tree +1,259 ps | `make synth-default` |
 | worst setup slack at 450 MHz, slow corner, after synthesis, max build (477,008 cells) | 0 or more | +427 ps (i_clk), +3,895 ps (TCK); chain controller +677 ps, command tree +1,040 ps | `make synth-max` |
