@@ -1,6 +1,6 @@
 # Coesfeld-MBIST
 
-Version 1.0 (ID register 0x434D4210, version field 1.0).
+Version 1.0 (ID register 0x434D4210, version field 1.0). The layout of every unit (`make pnr`), which the release needs, has not completed yet; see `doc/known_issues.rst`.
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
