@@ -70,7 +70,7 @@ all:
 $(addprefix prove-,$(PROOFS)): prove-%:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(BUILD_DIR)/$*
-	@cd $(ROOT)/formal && $(SBY) -f -d $(BUILD_DIR)/$* cmb_$*.sby > $(BUILD_DIR)/$*.sby.log 2>&1; \
+	@cd $(ROOT)/formal && $(SBY) -f -d $(BUILD_DIR)/$* cmb_$*.sby < /dev/null > $(BUILD_DIR)/$*.sby.log 2>&1; \
 	  status=$$(grep -oE 'DONE \([A-Z]+' $(BUILD_DIR)/$*.sby.log | tail -n 1 | cut -c7-); \
 	  if [ -f $(BUILD_DIR)/$*/PASS ] && [ "$$status" = PASS ]; then verdict=PASS; else verdict=FAIL; fi; \
 	  seconds=$$(sed -nE 's/.*Elapsed clock time.*\(([0-9]+)\)/\1/p' $(BUILD_DIR)/$*.sby.log | tail -n 1); \

@@ -288,6 +288,13 @@ def run_one(row, timeout):
     for suite_out in sorted(glob.glob(os.path.join(work, "build", "test", "*.out"))):
         with open(suite_out, errors="replace") as handle:
             output += handle.read()
+    # Only the log is kept, because every copy builds its own models
+    for entry in os.listdir(work):
+        path = os.path.join(work, entry)
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            os.remove(path)
     with open(os.path.join(work, "run.out"), "w") as handle:
         handle.write(output)
     if re.search(r"^BUILD FAILED", output, re.M):
