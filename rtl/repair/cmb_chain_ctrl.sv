@@ -458,6 +458,7 @@ module cmb_chain_ctrl
   int unsigned              step_cycles;
   logic                     went_r;
   logic        [INST_W-1:0] last_target_r;
+  logic                     last_subst_r;
 
   assign fuse_rotation = rotating_r && !host_r;
 
@@ -478,7 +479,10 @@ module cmb_chain_ctrl
     if (!i_rst_n || begin_rotation) went_r <= 1'b0;
     else if (i_fuse_go) went_r <= 1'b1;
 
-    if (i_fuse_go) last_target_r <= i_fuse_target;
+    if (i_fuse_go) begin
+      last_target_r <= i_fuse_target;
+      last_subst_r  <= i_fuse_subst;
+    end
   end
 
   a_one_command :
@@ -552,6 +556,11 @@ module cmb_chain_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_fuse_go && went_r) |-> (i_fuse_target > last_target_r))
   else $error("cmb_chain_ctrl: fuse targets of one rotation not in ascending order");
+
+  a_fuse_one_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fuse_go && went_r) |-> (i_fuse_subst == last_subst_r))
+  else $error("cmb_chain_ctrl: substituted and collected targets in one rotation");
 
   a_fuse_at_after_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
