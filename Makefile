@@ -29,7 +29,7 @@ SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chai
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
-	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-pnr \
+	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-meet test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
 	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS))
 
@@ -379,6 +379,17 @@ test-audit-capture:
 test-audit-repair:
 	$(call run_suite,test-audit-repair,audit_repair,)
 
+$(eval $(call tb_rule,audit_spec,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/tests/top/cmb_audit_spec_test.cpp))
+
+test-audit-spec:
+	$(call run_suite,test-audit-spec,audit_spec,)
+
+# Requests that meet on one register or resource, swept cycle by cycle
+$(eval $(call tb_rule,meet_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_meet_test.cpp))
+
+test-meet:
+	$(call run_suite,test-meet,meet_default,)
+
 # Fuse images streamed through the serial chain, resets in mid-operation and
 # ABORT in the retest hand-over, on the default build and the reset cases on max
 CHAIN_FUSE_SRC := dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_chain_fuse_test.cpp
@@ -425,7 +436,7 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
-	test-audit-capture:audit_capture test-audit-repair:audit_repair test-pnr:pnr_top \
+	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-meet:meet_default test-pnr:pnr_top \
 	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \

@@ -48,6 +48,37 @@ Gate level
   stuck-at cell) do not run on the netlist.
 
 Test results
+* test-audit-spec ``test_mode_window`` fails. ``o_test_mode`` of the selected
+  instances rises in cycle S + 3, where S is the cycle in which START is
+  accepted and ``o_busy`` rises, and the specification allows at most S + 2.
+  The first test access comes in S + 10, so no test access meets a functional
+  one, and the fall in D + 2 is within its bound. The ROM test mode rises in
+  S + 2 as specified.
+* test-meet ``run_end_meets_requests`` and ``abort_meets_error`` fail. An
+  ABORT accepted in either of the two cycles before ``done`` rises, in which
+  a STATUS read still shows busy, has no effect. The run ends with
+  ``aborted`` = 0, after a normal end and after the drain of an error alike.
+  The specification exempts only the cycle in which ``done`` rises. An
+  earlier ABORT is taken, and START and run-changing writes follow busy
+  exactly.
+* test-meet ``resume_meets_log_read`` fails. When the TAP RESUME is served in
+  the cycle before an APB read of a held record, as it is when both request
+  in one cycle and the TAP goes first, the read still returns the record that
+  the RESUME released. The specification says that records read after RESUME
+  are gone. A read one cycle later returns 0, so a single host never sees the
+  stale record.
+* test-meet ``capture_meets_analysis`` fails on an assertion. A CAPTURE
+  accepted two to four cycles before ``RA_STATUS.valid`` reads 1 fires
+  ``a_analysis_still_in_capture`` in the repair controller. The segment
+  still takes the applied word, as the specification asks while valid reads
+  0, and later CAPTUREs fire nothing.
+* A few statements of the specification have no test. These are a write to
+  ``FUSE_PULSE`` while PROGRAM runs, which takes effect from the next pulse,
+  the live ``PC`` register with its loop depth during a run, and data bits
+  above an instance's width on ``i_mem_rdata`` at the top level. The unit
+  benches of the wrapper and the analysis drive such bits, but the harness
+  memories never do. The 32-bit saturation of ``STEPS``, ``RUN_CYCLES`` and
+  ``LOG_TOTAL`` cannot be reached in simulation.
 ============
 
 * The built-in set misses 8 of the 5,000 campaign faults (99.84 %, target at

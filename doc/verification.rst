@@ -499,6 +499,43 @@ Suites of the option units
 
 Formal proofs
 =============
+   * - test-audit-spec
+     - ``o_test_mode`` against ``o_busy`` and ``o_done`` with random functional
+       traffic on every port. While test mode is low the port must be exactly
+       functional, while it is high functional writes must not land, and test
+       accesses stay in range with no bits above the width. ECC bypass,
+       ``o_fn_rdata`` and RUN_CYCLES are checked against the pins. The suite
+       also covers results cleared by an accepted START and kept by a refused
+       one, the microcode store kept across ``i_rst_n`` and ``i_por_n``, START
+       in the transfer after an INST_SEL or TOGGLE_BUDGET write, an IRQ_STATUS
+       clear swept across the done and fuse events, the IRQ_STATUS bits of
+       every run ending against every IRQ_EN, FUSE_SENSE 0 acting as 1, a
+       FUSE_SENSE write in mid-strobe, error precedence, the groups left after
+       an error, reserved microcode fields, reserved register bits, commands
+       with more than one bit, and the default build's instance table,
+       scramble maps and ``CHAIN_LEN`` against the specification's table
+     - default
+   * - test-meet
+     - the pairs of the specification's table of requests that meet, with
+       each request aimed at one cycle and one run per cycle. A TAP START or
+       RESUME meets an APB write or log read in every cycle around it, with
+       the APB or the TAP served last and as the first accesses after
+       ``i_rst_n``. ``i_rst_n`` and ``i_por_n`` fall in every cycle of an APB
+       transfer and end over its setup phase. A core reset falls or ends in
+       every cycle around a REGACC Update-DR, and TRST comes in every cycle of
+       a handshake, alone, with the core reset and between two TCK edges.
+       Captures follow 0 to 10 TCK in Run-Test/Idle. START, ABORT, a MODE
+       write and an IRQ_STATUS clear are swept around the end of a run, ABORT
+       over the first cycles of a run and over an error and its drain, and
+       START over the 3 to 14 cycles after an INST_SEL or TOGGLE_BUDGET write.
+       Log reads are swept around a push, window reads and chain, run and
+       fuse requests around a SHIFT, and requests around the end of a fuse
+       READ. CAPTURE, PROGRAM and verdict reads are swept around the rise of
+       ``RA_STATUS.valid``, START and fuse commands after an ABORT in the
+       retest hand-over, and the writes that a busy run lets through or
+       refuses are checked once. A status read aimed at the same cycle tells
+       whether each request met the busy state.
+     - default
 
 ``make formal`` proves small wrappers in ``formal/`` with SymbiYosys and then
 runs the same wrappers in a random Verilator bench (``formal/cmb_fv_bench.sv``).
