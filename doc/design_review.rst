@@ -4,9 +4,10 @@ Design review
 
 We reviewed the plan before any design work by working concrete cases through
 it. Every fault below was fixed in the architecture, and the fix is part of
-``interface.rst``. DR rows come from the first pass and SR rows from a second
-pass over the plan. The last column names the suite (and case) that covers
-each row.
+the specification. DR rows come from the first pass and SR rows from a second
+pass over the plan. The last column names the suites, cases, proofs and runs
+that cover each row. A suite is a target of ``make test``, and a case is named
+in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +29,9 @@ each row.
      - Address counters sit in each wrapper with the instance's own limits.
        The central part only counts slots up to the group's largest length.
        Complement and 2^i sequences are per instance, each address once.
-     - Top test ``targets`` (instances 0 to 3 in one group), top test
-       ``last_word_down``, wrapper unit test, fault campaign (make test)
+     - test-top (``targets`` with instances 0 to 3 in one group,
+       ``last_word_down``), test-top-model (``ucode_all_default`` over
+       every address mode, ``mixed_shapes_down``), unit-wrap, test-campaign
    * - DR-2
      - A fabric node that stalls on its own children lets a sibling subtree
        run one or two slots ahead. Fail flags of different slots merge into
@@ -38,7 +40,7 @@ each row.
      - high
      - Fixed-latency fabric with a single registered hold at the root.
      - unit-ctrl (fabric latency and member alignment on 8 and 32
-       wrappers), formal proof fabric
+       wrappers), proof ``fabric`` (``make formal``)
    * - DR-3
      - Stop after one record, with two instances failing on alternate slots.
        Each wrapper keeps accepting until its own FIFO is full, so far more
@@ -48,8 +50,9 @@ each row.
      - Only non-zero vectors enter the vector FIFO, which is part of the hold
        loop. Every FIFO has room for the whole hold window. Stop drives the
        root hold directly.
-     - Hold-protocol model (make model), test-diag (``dr3_alternate_slots``,
-       ``t2_garbage_stop_one``), formal proofs hold and hold_tree
+     - hold protocol model (``make model``), test-diag
+       (``dr3_alternate_slots``, ``t2_garbage_stop_one``), test-diag-max
+       (``dr3_alternate_slots``), proofs ``hold`` and ``hold_tree``
    * - DR-4
      - The log holds 15 records and one slot fails in instances 2 and 9.
        Logging instance 2 fills the log, then count mode consumes the whole
@@ -57,7 +60,8 @@ each row.
      - medium
      - A vector bit is cleared as its record is logged. Only the bits left
        are counted and popped.
-     - test-diag (t3_log_one_short, dr4_three_instances), test-diag-max
+     - test-diag (``t3_log_one_short``, ``dr4_three_instances``),
+       test-diag-max (``t3_max_instances_2_9``)
    * - DR-5
      - Two spare rows, one spare column and a four-cell store. Rows 10 and 20
        each have two faulty bits that never fail in the same read, then row
@@ -69,7 +73,7 @@ each row.
        spares still free. Promoted lines leave the store, the column rule runs
        before a cell is stored, and an instance lacking one spare kind needs
        no store.
-     - unit-ra (dr5_store cases, one_stuck_cell)
+     - unit-ra (``dr5_store_*``, ``one_stuck_cell_*``)
    * - DR-6
      - Wafer sort fuses spare row 0 onto row 100. At final test a new defect
        on row 200 takes spare row 0 again, which undoes the repair of row
@@ -86,9 +90,9 @@ each row.
      - A one-sided reset never creates a request edge. A request that meets
        a reset is performed at most once and its response says so. The
        handshake is now four-phase (SR-5).
-     - TAP unit tests ``dr7_odd_accesses_then_tms_reset``,
-       ``dr7_odd_accesses_then_trst``, ``dr7_odd_accesses_then_core_reset``,
-       top test ``no_repeat_across_reset``
+     - unit-tap (``dr7_odd_accesses_then_tms_reset``,
+       ``dr7_odd_accesses_then_trst``, ``dr7_odd_accesses_then_core_reset``),
+       test-top (``no_repeat_across_reset``)
    * - DR-8
      - Repair loaded at power-on, functional traffic running, then
        ``i_rst_n`` pulses alone. Soft repair is cleared and repaired rows
@@ -126,9 +130,9 @@ each row.
      - medium
      - The first group is formed while idle. Done does not wait for the
        search, and verdicts have their own valid bit.
-     - Top test ``targets``, sequencer unit test (March C- cycle count),
-       test-repair-ra (``ra_maps_a``, ``ra_maps_b``: RA_STATUS.valid after
-       done, RUN_CYCLES unchanged)
+     - test-top (``targets``), unit-seq (``march_cm_4096_cycles``),
+       test-repair-ra (``ra_maps_a``, ``ra_maps_b``, which check
+       ``RA_STATUS.valid`` after done and an unchanged ``RUN_CYCLES``)
    * - SR-1
      - A core reset during the power-on fuse load. Only the release of
        ``i_por_n`` starts the load, so once ``i_rst_n`` rises nothing starts
@@ -162,8 +166,8 @@ each row.
      - Skipped segments are exempt from decode and CRC checks. RECOVER burns
        a partial header to all ones, which the loader skips as one void word.
        An all-one array is still corrupt.
-     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``:
-       RECOVER and a later PROGRAM)
+     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``,
+       each with RECOVER and a later PROGRAM)
    * - SR-4
      - A segment of length 7 at words 7 to 13 gets the four flips of length
        bit 3 and the three check bits that cover it. This is a valid
@@ -186,7 +190,7 @@ each row.
      - Four-phase handshake with both levels reset to 0. After a core reset
        a request that is already high is acknowledged with ``met_reset`` and
        not performed, and the TAP side waits for acknowledge low.
-     - TAP unit test ``both_resets_together``
+     - unit-tap (``both_resets_together``)
    * - SR-6
      - TCK stops in Shift-DR, ``i_trst_n`` pulses low and is released with
        TMS high. With a synchronized TRST the controller has not reached
@@ -197,7 +201,7 @@ each row.
        release synchronizer, as IEEE 1149.1 requires. Bridge registers keep
        a synchronous reset. This is the only exception to the synchronous
        reset rule.
-     - TAP unit test ``async_trst_in_shift_dr``
+     - unit-tap (``async_trst_in_shift_dr``)
 
 Findings while building
 =======================
@@ -224,7 +228,9 @@ same way and fixed in the specification and the RTL.
      - With the vector FIFO empty the collector decides on the arriving
        vector, and a wrapper counts an entry popped in the same cycle as
        free. The hold model carries both rules (``make model``).
-     - test-diag-garbage (``garbage_saturation``), test-diag (``t1_no_hold``)
+     - test-diag-garbage (``garbage_saturation``), test-diag
+       (``t1_no_hold``, ``count_mode_no_wait``), hold protocol model
+       (``make model``)
    * - BR-2
      - A power cut while the commit word itself is programmed leaves a commit
        word that is neither blank nor exact. The load calls the image corrupt
@@ -238,14 +244,15 @@ same way and fixed in the specification and the RTL.
        wrappers act on the ROM read slots while their ports are functional.
      - medium
      - The fabric's member bits are gated by the SRAM run state.
-     - test-rom (wrapper assertions on)
+     - test-rom (``rom_clean`` with every SRAM port checked functional),
+       wrapper assertion ``a_no_test_access_in_functional``
    * - BR-4
      - The default build with HAS_DIAG overridden to 0 at the top keeps the
        wrapper FIFOs, which nothing pops, so a run with a few fails holds for
        good.
      - high
      - The wrappers take HAS_DIAG from the top, not from the build package.
-     - test-option-no-diag
+     - test-option-no-diag (``no_diag_march``, March C- with faults)
    * - BR-5
      - The latency table put every memory access at t + FABRIC_LAT + 3,
        while the wrappers pad their receive stage so that read data returns
@@ -265,8 +272,8 @@ same way and fixed in the specification and the RTL.
        pass, and commands reach the segments through a registered fan-out
        tree. The change was reviewed again (CR rows below).
      - test-chain-serial and test-chain-serial-max (``chain_length``,
-       ``replace_shift_update``, ``full_rotation``, ``absent_fields``), unit-chain
-       on the default, max and pnr builds, formal proof chain
+       ``replace_shift_update``, ``full_rotation``, ``absent_fields``),
+       unit-chain on the default, max and pnr builds, proof ``chain``
 
 Review of the serial repair chain
 =================================
@@ -315,7 +322,7 @@ handled by the specification and are kept as checks of the serial chain.
      - test-chain-reset (``core_reset_rotation``,
        ``core_reset_tap_update``), test-chain-reset-max
        (``max_core_reset_rotation``), test-chain-serial
-       (``valid_after_resets``, ``replace_after_reset``), formal proof chain
+       (``valid_after_resets``, ``replace_after_reset``), proof ``chain``
    * - CR-3
      - Repair and retest at wafer sort gives a clean retest verdict, so a
        PROGRAM that counts repairable verdicts writes no record and the part
@@ -346,5 +353,5 @@ handled by the specification and are kept as checks of the serial chain.
        (SR-2), so no merged word enables two spares of one kind on one
        address. The analysis asserts this on every merged word.
      - unit-ra (``seeded_row_fails``, ``seeded_col_fails``), assertion
-       ``a_no_twin_spare`` of ``cmb_ra`` in every suite run with assertions
-       on
+       ``a_no_twin_spare`` of ``cmb_ra`` in every suite that runs with
+       assertions on

@@ -593,6 +593,12 @@ into the core, acknowledge and core reset into TCK) have no reset, so that a
 side leaving reset sees the true level of the other side. They become known
 two clocks after reset with their clock running.
 
+At power-up, ``i_trst_n`` must be low for at least four rising edges of TCK,
+with TCK running, before ``i_rst_n`` and ``i_por_n`` are released. The TCK
+side of the bridge resets only on TCK edges, and its request level reaches the
+core through a synchronizer. A core that leaves reset earlier can sample a
+request level that is not yet defined.
+
 .. list-table:: What each reset does alone
    :header-rows: 1
 

@@ -28,24 +28,20 @@ Checks not run yet
 Gate level
 ==========
 
-* The TCK side of the bridge is reset only on TCK edges. When the core resets
-  end before TCK has run with ``i_trst_n`` low, at power-up or with TCK
-  stopped, the core samples an unknown request level. In the netlist run from
-  X in Icarus with the core resets released after two i_clk edges, the
-  register file, scheduler and sequencer state became unknown within 40
-  cycles and stayed so, and STATUS read 0x000x0XXX after 23,000 cycles. The
-  specification gives no order of the resets at power-up, so ``make xcheck``
-  and ``make gate`` hold the core resets until four rising edges of TCK have
-  passed.
-* The netlist fails March C- in Verilator 5.052 with the same ASAP7 cell
-  models. Every macro fails most of its reads, while the register accesses,
-  IDCODE and the functional path pass, and Icarus passes March C- on the same
-  netlist. In a small case Verilator's table primitives change their outputs
-  before an ``always_ff`` on the same edge reads them, which is why the
-  fakeram models sample at the falling edge, but that change did not remove
-  the failure and its cause was not found. The gate-level runs therefore use
-  Icarus, and the harness cases (model comparison, the TAP run with a
-  stuck-at cell) do not run on the netlist.
+* Verilator 5.052 cannot run the flow's models of the ASAP7 flops. It turns
+  the table primitive of a flop into a process that writes the flop state
+  with a blocking assignment at the clock edge, and its schedule can run that
+  process before another flop on the same edge reads the state. The smallest
+  case is a shift register of eight DFFHQx4 cells joined by BUFx2 cells. In
+  Verilator a pulse reaches the second flop on the same edge as the first,
+  one cycle early, while Icarus moves it one stage per cycle. With the flow's
+  models every macro of the netlist failed most of its reads in March C-.
+  ``make gate-verilator`` replaces the two flops of the netlist (DFFHQx4 and
+  DFFASRHQNx1) with models in ``dv/gate`` that use nonblocking assignments,
+  and with only that change March C- passes on every macro. The
+  start-from-X checks stay with Icarus, because Verilator has no X, and the
+  harness cases (model comparison, the TAP run with a stuck-at cell) do not
+  run on the netlist.
 
 Test results
 * test-audit-spec ``test_mode_window`` fails. ``o_test_mode`` of the selected
@@ -96,7 +92,7 @@ Mutants
   of the default build, one per read latency. The other instances differ in
   data-path parameters only and are not proved.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
-  kill them: M49 sets ``closing_r`` out of reset, which
+  kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,
   and M58 gives every level of the command tree one node per instance, which
   the tree's check of a single root node rejects.
@@ -108,6 +104,15 @@ Mutants
 Limits of the specification
 ===========================
 
+* The specification requires ``i_trst_n`` to be low for at least four rising
+  edges of a running TCK before the core resets end at power-up. The TCK side
+  of the bridge keeps the synchronous reset of the rest of the block, so it
+  resets only on TCK edges. A system that releases the core resets earlier,
+  or keeps TCK stopped, lets the core sample an unknown request level. In the
+  netlist run from X in Icarus with the core resets released after two i_clk
+  edges, the register file, scheduler and sequencer state became unknown
+  within 40 cycles and stayed so. ``make xcheck`` and ``make gate`` follow the
+  rule.
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
   search for the commit constant reads it), and FUSE_STATUS flags the segment

@@ -1,6 +1,7 @@
 # Coesfeld-MBIST
 
-Version 1.0 (ID register 0x434D4210, version field 1.0). The layout of every unit (`make pnr`), which the release needs, has not completed yet; see `doc/known_issues.rst`.
+Version 1.0, the version field of the ID register (0x434D4210). The layout of every unit
+(`make pnr`), which the release needs, has not completed yet (see `doc/known_issues.rst`).
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
@@ -47,8 +48,9 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 
 ## Features
 
-- TAP with BYPASS, IDCODE and a 44-bit register-access instruction, asynchronous TRST, and a
-  four-phase bridge that never invents or repeats a request across a one-sided reset.
+- TAP with BYPASS, IDCODE and a register-access instruction with a 44-bit data register,
+  asynchronous TRST, and a four-phase bridge that never invents or repeats a request across a
+  one-sided reset.
 - APB4 slave and register file with round-robin arbitration between the two masters.
 - Sequencer with a 64-entry loadable microcode store and a ROM holding March C-, March RAW,
   a checkerboard test and a 2^i address-decoder pass. Elements with up to eight operations,
@@ -85,7 +87,7 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 | default | `rtl/cmb_default.f` | 8 SRAMs (8 to 144 bits, 256 to 8192 words, non-power-of-two rows, latency 1 to 3, ECC, byte write, 0 to 4 spare rows, 0 to 2 spare columns), 1 ROM, every option |
 | lean | `rtl/cmb_lean.f` | 3 SRAMs, every option left out |
 | max | `rtl/cmb_max.f` | 32 SRAMs, one of them 64K x 144, 4 ROMs |
-| pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros, no spares; layout top `cmb_pnr_top` carries the eight macros, tested with behavioral models of them in `dv/tb/pnr` |
+| pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros, without spares, and no ROM test. The layout top `cmb_pnr_top` carries the eight macros and is tested with behavioral models of them in `dv/tb/pnr`. |
 
 The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
 `HAS_ROM` and `HAS_APB` set to 0 by parameter override (variants `no-repair`, `no-diag`,
@@ -95,30 +97,33 @@ The default build is also linted, elaborated and tested with each of `HAS_REPAIR
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, g++, Python 3 and OpenOCD are
 needed, and ccache is used where it is installed. `.ci/run` installs OpenOCD and ccache from the
-Debian packages when they are missing. The test models and harness objects compile through
-ccache in `build/ccache`, so a mutant copy recompiles only what its changed line reaches.
+Debian packages when they are missing. The targets outside CI also need the OpenROAD flow
+scripts with ASAP7 (in `FLOW_HOME`), Icarus Verilog and rumur. The test models and harness
+objects compile through ccache in `build/ccache`, so a mutant copy recompiles only what its
+changed line reaches.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build and option variant |
 | `make elab` | Yosys reads every build and variant and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit testbench, the model tests, the top-level tests of every build and variant and the fault campaign; ends with `N passed, N failed` |
+| `make test` | every unit testbench, the model tests, the top-level tests of every build and variant and the fault campaign, ending with one `N passed, N failed` line |
 | `make mutants` | the mutant table, each planted fault applied to a copy and run against its test |
 | `make formal` | SymbiYosys proofs of the units' ordering and handshake properties |
-| `make coverage` | line and branch coverage of the RTL from a subset of the top-level suites |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, from a subset of the top-level suites |
 | `make model` | the Murphi model of the hold protocol (Debian package rumur), outside CI |
-| `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds, outside CI |
+| `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds (`make synth-default`, `make synth-max`), outside CI |
 | `make synth-pnr` | synthesis and post-synthesis timing of the layout top with its eight macros, outside CI |
 | `make pnr` | OpenROAD flow on ASAP7 unit by unit (see below) and `scripts/pnr_report.py` over its reports, outside CI |
-| `make gate`, `make xcheck` | March C- on the synthesized layout top in Icarus, and its control outputs leaving reset from X, outside CI |
+| `make xcheck`, `make gate` | March C- on one macro (`xcheck`) or all eight (`gate`) of the synthesized layout top in Icarus, started from X, with every control output checked after reset, outside CI |
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage. On an 8-core
-machine of this workplace, with a synthesis and a gate-level simulation running beside it, the
-last run from an empty build folder and an empty HOME took 35 minutes and 154 CPU minutes
-(test 88.5, mutants 56.2, formal 5.0, lint and elab 3.1, coverage 1.0) and passed 4,062 checks.
-The bridge proof ran past its former 240 s guard in that run and passed in 43 s alone; the
-guard is now 900 s. The time on 2 cores was not measured (see the known issues).
+machine, with a synthesis and a gate-level simulation running beside it, the last run from an
+empty build folder and an empty HOME took 35 minutes and 154 CPU minutes (test 88.5, mutants
+56.2, formal 5.0, lint and elab 3.1, coverage 1.0). It passed 4,062 checks and failed one,
+because the bridge proof ran past its guard of 240 s under that load. The proof passed alone in
+44 s, and the guard of every proof is now 900 s. The whole `.ci/run` has not been repeated since
+that change, and its time on 2 cores was not measured (see the known issues).
 
 ## Layout
 
@@ -127,8 +132,8 @@ The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four sha
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole. The first layout run completed one unit, the fuse
-controller as it was before its streaming port to the serial chain was added; it has not been laid
-out again since. The other units are listed in `doc/known_issues.rst`.
+controller as it was before its streaming port to the serial chain was added. It has not been
+laid out again since. The other units are listed in `doc/known_issues.rst`.
 
 | unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed nets | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -136,25 +141,32 @@ out again since. The other units are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
+The target column gives the specification's figure where one is stated, and the last column
+names the target that measured each figure.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| March C-, instance 0 alone (4096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
-| March C-, instances 0 to 3 in one group | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
+| March C- on instance 0 alone (4,096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
+| March C- on instances 0 to 3 in one group (4,096, 2,048, 1,024 and 512 words) | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
 | March C- with fails logged, alone and in the group | 41,024 and 41,044 | 40,980 and 40,979 | `make test` (test-diag) |
-| March C- on 4096 words, sequencer alone | at most 41,024 | 40,977 | `make test` (unit-seq) |
+| March C- on 4,096 words, sequencer alone, default and max builds | at most 41,024 | 40,977 and 40,978 | `make test` (unit-seq) |
 | March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max-big) |
 | March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max-all) |
-| built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (8 misses, printed) | `make test` (test-campaign-model) |
-| RTL against the reference model, same 5,000 faults in 157 runs plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
-| replay equivalence: stop-and-resume records against the model's fail list, straight run logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, -b, test-diag-max) |
+| March C- on the eight fakeram models of the layout top (deepest 2,048 words) | at most 10N + 64 = 20,544 | 20,498 | `make test` (test-pnr) |
+| built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (4,992 detected, the 8 misses printed) | `make test` (test-campaign-model) |
+| RTL against the reference model on the same 5,000 faults in 157 runs, plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
+| replay equivalence, with stop-and-resume records against the model's fail list and a straight run that logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, test-diag-replay-b, test-diag-max) |
 | redundancy analysis, 2,000 random maps per spare configuration (rows 0 to 4 by columns 0 to 2) | at least 98 % of exhaustively repairable maps repaired, no unrepairable map declared repaired | 100 % in all 15 configurations, no false repair, every word covers its map | `make test` (unit-ra) |
-| redundancy analysis search time after the group ends, 4 spare rows and 2 spare columns | bound stated in the specification, 176 cycles | 176 cycles | `make test` (unit-ra) |
+| redundancy analysis search time after the group ends, 4 spare rows and 2 spare columns | the specification's bound of 176 cycles | 176 cycles | `make test` (unit-ra) |
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
-| fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 of 1,848 flagged, none applied | `make test` (test-fuse-load) |
-| ROM run on the default build's 1024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
-| SymbiYosys proofs in formal/ (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
-| mutant table, 50 active rows of 58 (deliberate test bugs; retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of rtl/ over a subset of the top-level suites (Verilator line and branch points) | 90 % | 99.0 % of line points, 97.5 % of branch points, 18 of 18 cover points hit | `make coverage` |
-| worst setup slack at 450 MHz, slow corner, after synthesis, default build (157,381 cells) | 0 or more | +515 ps (i_clk), +3,895 ps (TCK); chain controller +745 ps, command tree +1,259 ps | `make synth-default` |
-| worst setup slack at 450 MHz, slow corner, after synthesis, max build (477,008 cells) | 0 or more | +427 ps (i_clk), +3,895 ps (TCK); chain controller +677 ps, command tree +1,040 ps | `make synth-max` |
-| hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error | `make model` |
+| fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
+| ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
+| mutant table, 50 active rows of 58 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (695 of 702), 97.5 % of branch points (755 of 774), 18 of 18 cover points hit | `make coverage` |
+| hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error, every state reaches idle | `make model` |
+| default build after synthesis (157,381 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +515.5 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +745.0 ps, command tree +1,258.7 ps | `make synth-default` |
+| max build after synthesis (477,008 cells), the same slacks | 0 or more | setup +426.8 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +676.6 ps, command tree +1,039.6 ps | `make synth-max` |
+| layout top with its eight macros after synthesis (101,710 cells), the same slacks | 0 or more | setup +633.4 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
+| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
