@@ -44,6 +44,8 @@ Gate level
   run on the netlist.
 
 Test results
+============
+
 * test-audit-spec ``test_mode_window`` fails. ``o_test_mode`` of the selected
   instances rises in cycle S + 3, where S is the cycle in which START is
   accepted and ``o_busy`` rises, and the specification allows at most S + 2.
@@ -75,7 +77,6 @@ Test results
   benches of the wrapper and the analysis drive such bits, but the harness
   memories never do. The 32-bit saturation of ``STEPS``, ``RUN_CYCLES`` and
   ``LOG_TOTAL`` cannot be reached in simulation.
-============
 
 * The built-in set misses 8 of the 5,000 campaign faults (99.84 %, target at
   least 99 %). All are idempotent coupling faults between neighboring bits of
