@@ -59,17 +59,6 @@ Test results
   The specification exempts only the cycle in which ``done`` rises. An
   earlier ABORT is taken, and START and run-changing writes follow busy
   exactly.
-* test-meet ``resume_meets_log_read`` fails. When the TAP RESUME is served in
-  the cycle before an APB read of a held record, as it is when both request
-  in one cycle and the TAP goes first, the read still returns the record that
-  the RESUME released. The specification says that records read after RESUME
-  are gone. A read one cycle later returns 0, so a single host never sees the
-  stale record.
-* test-meet ``capture_meets_analysis`` fails on an assertion. A CAPTURE
-  accepted two to four cycles before ``RA_STATUS.valid`` reads 1 fires
-  ``a_analysis_still_in_capture`` in the repair controller. The segment
-  still takes the applied word, as the specification asks while valid reads
-  0, and later CAPTUREs fire nothing.
 * A few statements of the specification have no test. These are a write to
   ``FUSE_PULSE`` while PROGRAM runs, which takes effect from the next pulse,
   the live ``PC`` register with its loop depth during a run, and data bits

@@ -329,12 +329,15 @@ module cmb_collector
   );
 
   // REGISTERS
-  // Read-only block: a write that hits is refused.
+  // Read-only block: a write that hits is refused. An accepted RESUME reaches
+  // the collector one cycle after its write was served, so the records and
+  // LOG_COUNT already read 0 in that cycle, before the clear lands.
   logic hit_records;
   logic hit_count;
   logic hit_overflow;
   logic hit_total;
   logic hit;
+  logic log_released;
 
   assign hit_records  = (i_reg_req.addr[REG_ADDR_W-1:LOG_SPAN_W]
                          == REG_LOG_RECORDS[REG_ADDR_W-1:LOG_SPAN_W]);
@@ -342,6 +345,7 @@ module cmb_collector
   assign hit_overflow = (i_reg_req.addr == REG_LOG_OVERFLOW);
   assign hit_total = (i_reg_req.addr == REG_LOG_TOTAL);
   assign hit = i_reg_req.valid && (hit_records || hit_count || hit_overflow || hit_total);
+  assign log_released = resume_ok;
 
   always_comb begin
     o_reg_rsp = REG_RSP_NONE;
@@ -349,9 +353,9 @@ module cmb_collector
       o_reg_rsp.hit = 1'b1;
       o_reg_rsp.err = i_reg_req.write;
       if (hit_records) begin
-        o_reg_rsp.rdata = log_word;
+        o_reg_rsp.rdata = log_released ? '0 : log_word;
       end else if (hit_count) begin
-        o_reg_rsp.rdata = REG_DATA_W'(log_count);
+        o_reg_rsp.rdata = log_released ? '0 : REG_DATA_W'(log_count);
       end else if (hit_overflow) begin
         o_reg_rsp.rdata = REG_DATA_W'(overflow_r);
       end else begin
@@ -421,6 +425,10 @@ module cmb_collector
   a_resume_only_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resume |-> stopped_r)
   else $error("cmb_collector: RESUME reached the collector while not stopped");
+
+  a_resume_empties_log :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_released |=> (log_count == '0))
+  else $error("cmb_collector: log holds records in the cycle after RESUME");
 
   a_resume_nothing_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_ok |-> (log_count == requested_r))

@@ -363,14 +363,18 @@ module cmb_repair_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   localparam int unsigned HANDOVER_LIMIT = 8;
+  localparam int unsigned CAPTURE_LAT = CHAIN_LAT + 1;  // command register and fan-out tree
 
-  logic                        run_cut_q_r;
-  logic        [ NUM_INST-1:0] cut_open_r;
-  ra_verdict_e [ NUM_INST-1:0] latest_verdict;
-  logic        [ NUM_INST-1:0] rule_merged;
-  logic        [ NUM_INST-1:0] local_merged;
-  logic        [CHAIN_LAT-1:0] capture_q_r;
-  int unsigned                 handover_cycles;
+  logic                          run_cut_q_r;
+  logic        [   NUM_INST-1:0] cut_open_r;
+  ra_verdict_e [   NUM_INST-1:0] latest_verdict;
+  logic        [   NUM_INST-1:0] rule_merged;
+  logic        [   NUM_INST-1:0] local_merged;
+  logic        [   NUM_INST-1:0] landed_merged;
+  logic        [CAPTURE_LAT-1:0] capture_q_r;
+  logic        [CAPTURE_LAT-1:0] analysis_q_r;
+  logic        [   NUM_INST-1:0] chosen_q_r      [CAPTURE_LAT];
+  int unsigned                   handover_cycles;
 
   // The outcome of a capture by the verdicts that the registers show, against
   // the one that every segment decides from its own analysis.
@@ -381,15 +385,25 @@ module cmb_repair_ctrl
                        ((latest_verdict[i] == RA_CLEAN) || (latest_verdict[i] == RA_REPAIRABLE));
       local_merged[i] = o_chain_use_analysis && i_ra_valid[i] &&
                         ((i_ra_verdict[i] == RA_CLEAN) || (i_ra_verdict[i] == RA_REPAIRABLE));
+      landed_merged[i] = analysis_q_r[CAPTURE_LAT-1] && i_ra_valid[i] &&
+                         ((i_ra_verdict[i] == RA_CLEAN) || (i_ra_verdict[i] == RA_REPAIRABLE));
+    end
+  end
+
+  // Capture on its way to the segments
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_q_r  <= '0;
+      analysis_q_r <= '0;
+    end else begin
+      capture_q_r  <= {capture_q_r[CAPTURE_LAT-2:0], o_chain_capture};
+      analysis_q_r <= {analysis_q_r[CAPTURE_LAT-2:0], o_chain_capture && o_chain_use_analysis};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      capture_q_r <= '0;
-    end else begin
-      capture_q_r <= {capture_q_r[CHAIN_LAT-2:0], o_chain_capture};
-    end
+    chosen_q_r[0] <= local_merged;
+    for (int unsigned k = 1; k < CAPTURE_LAT; k++) chosen_q_r[k] <= chosen_q_r[k-1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -418,13 +432,20 @@ module cmb_repair_ctrl
     o_chain_capture |-> (local_merged == rule_merged))
   else $error("segments would capture other words than the verdicts name");
 
-  a_analysis_still_in_capture :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (capture_q_r != '0) |-> ($stable(
-      i_ra_valid
-  ) && $stable(
-      i_ra_verdict
-  )))
-  else $error("analysis changed while a capture travels to the segments");
+  // A capture taken while RA_STATUS.valid reads 0 carries use_analysis low, so
+  // an analysis may still finish on its way without changing what is taken.
+  // The checks are that the analysis is chosen only once every selected
+  // instance has its result, and that each segment lands on the choice made
+  // at acceptance.
+  a_capture_one_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_chain_capture && o_chain_use_analysis) |-> ((sel_r & ~i_ra_valid) == '0))
+  else $error("capture chose the analysis before every selected instance finished");
+
+  a_capture_lands_as_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    capture_q_r[CAPTURE_LAT-1] |-> (landed_merged == chosen_q_r[CAPTURE_LAT-1]))
+  else $error("segments took other words than were chosen when the capture was accepted");
 
   a_retest_go_after_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retest_go |-> ($past(
