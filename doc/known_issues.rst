@@ -46,12 +46,6 @@ Gate level
 Test results
 ============
 
-* test-audit-spec ``test_mode_window`` fails. ``o_test_mode`` of the selected
-  instances rises in cycle S + 3, where S is the cycle in which START is
-  accepted and ``o_busy`` rises, and the specification allows at most S + 2.
-  The first test access comes in S + 10, so no test access meets a functional
-  one, and the fall in D + 2 is within its bound. The ROM test mode rises in
-  S + 2 as specified.
 * test-meet ``run_end_meets_requests`` and ``abort_meets_error`` fail. An
   ABORT accepted in either of the two cycles before ``done`` rises, in which
   a STATUS read still shows busy, has no effect. The run ends with

@@ -190,6 +190,7 @@ module cmb_top
   logic                                            grp_next;
   logic                                            run_active;
   logic                                            run_start;
+  logic                                            mem_start;
   slot_t                                           root_slot;
   logic                                            hold;
   logic        [     NUM_INST-1:0]                 test_mode;
@@ -347,12 +348,15 @@ module cmb_top
       .o_steps        (steps)
   );
 
+  // Memory runs only, a ROM run leaves the wrappers functional
+  assign mem_start = seq_start && (mode.src != SRC_ROM_TEST);
+
   cmb_scheduler u_scheduler (
       .i_clk          (i_clk),
       .i_rst_n        (core_rst_n),
       .i_inst_sel     (inst_sel),
       .i_toggle_budget(toggle_budget),
-      .i_run_start    (run_start),
+      .i_run_start    (mem_start),
       .i_rewind       (rewind),
       .i_run_active   (run_active),
       .i_grp_next     (grp_next),
@@ -564,6 +568,11 @@ module cmb_top
         .o_cmd  (chain_cmd)
     );
 
+    // An ABORT that the register file marks after the sequencer's last cycle
+    // holds RA_STATUS.valid at 0 as well.
+    logic run_aborted;
+    assign run_aborted = aborted | status.aborted;
+
     cmb_repair_ctrl u_repair_ctrl (
         .i_clk               (i_clk),
         .i_rst_n             (core_rst_n),
@@ -579,7 +588,7 @@ module cmb_top
         .o_retest_go         (retest_go),
         .i_grp_end           (grp_end),
         .i_rom_run           (rom_run),
-        .i_aborted           (aborted),
+        .i_aborted           (run_aborted),
         .i_err_code          (err_code),
         .o_seal              (group_seal),
         .i_ra_valid          (ra_inst_valid),
@@ -740,6 +749,24 @@ module cmb_top
   a_member_in_selection :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
     (grp_valid && run_active) |-> ((grp_mask & ~inst_sel) == '0));
+
+  // Test mode lags the run by two cycles
+  logic mem_run;
+  assign mem_run = status.busy && (mode.src != SRC_ROM_TEST);
+
+  a_test_mode_in_run :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) (o_test_mode != '0) |-> $past(
+      mem_run, 2
+  ) && ((o_test_mode & ~$past(
+      inst_sel, 2
+  )) == '0))
+  else $error("o_test_mode high outside a memory run or on an unselected instance");
+
+  a_test_mode_rise :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) $rose(
+      mem_run
+  ) |-> ##2 (o_test_mode == inst_sel))
+  else $error("o_test_mode not up two cycles after START");
 
   a_update_every_instance :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)

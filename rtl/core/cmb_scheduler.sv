@@ -9,8 +9,8 @@ module cmb_scheduler
 
     input logic [NUM_INST-1:0] i_inst_sel,
     input logic [BUDGET_W-1:0] i_toggle_budget,
-    input logic                i_run_start,
-    input logic                i_rewind,  // retest pass, groups run again from the first
+    input logic                i_run_start,      // START accepted for a memory run
+    input logic                i_rewind,         // retest pass, groups run again from the first
     input logic                i_run_active,
     input logic                i_grp_next,
 
@@ -269,6 +269,8 @@ module cmb_scheduler
   end
 
   // FLAGS
+  // The START pulse sets the test mode a cycle ahead of run_active, so the
+  // wrapper's registered copy rises two cycles after START.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       overweight_r <= '0;
@@ -277,7 +279,7 @@ module cmb_scheduler
       for (int unsigned i = 0; i < NUM_INST; i++) begin
         overweight_r[i] <= i_inst_sel[i] && (BUDGET_W'(WEIGHT[i]) > i_toggle_budget);
       end
-      test_mode_r <= i_inst_sel & {NUM_INST{i_run_active}};
+      test_mode_r <= i_inst_sel & {NUM_INST{i_run_start | i_run_active}};
     end
   end
 
@@ -290,10 +292,6 @@ module cmb_scheduler
   assign o_grp_empty     = empty_r;
   assign o_overweight    = overweight_r;
   assign o_test_mode     = test_mode_r;
-
-  // Run start needs no action, the first group is formed before it
-  logic unused;
-  assign unused = i_run_start;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
