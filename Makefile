@@ -119,7 +119,7 @@ TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign
 # of up to 256 passes are unrolled, among them the 144-bit byte mask of every
 # wrapper, which makes the 32-instance campaign model run a sixth faster.
 TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
-	--no-timing --output-split 4000 --unroll-count 256 --top-module cmb_tb_top --prefix Vcmb_tb_top
+	--no-timing --output-split 4000 --unroll-count 256 --top-module cmb_tb_top --prefix Vcmb_tb_top -Idv/tb
 TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
 	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
 TB_LINK  := -pthread -latomic
@@ -164,7 +164,7 @@ model_options = $(TB_FLAGS) $(2) $(call model_cflags,$(1)) $(call coverage_flags
 # objects of the harness and test sources compiled against that model's headers
 define tb_model
 $(call write_if_changed,$(BUILD_DIR)/tb/model_$(1).options,$(call model_options,$(1),$(3)))
-$(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) $(call tb_top,$(1)) $(filter $(BUILD_DIR)/%,$(2)) \
+$(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) $(call tb_top,$(1)) $(wildcard dv/tb/*.svh) $(filter $(BUILD_DIR)/%,$(2)) \
   $(BUILD_DIR)/tb/model_$(1).options $(call coverage_sv,$(1))
 	@mkdir -p $(BUILD_DIR)/tb/model_$(1)
 	+$(VERILATOR) $(call model_options,$(1),$(3)) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) $(call tb_top,$(1)) \
@@ -410,7 +410,7 @@ test-retest-abort:
 
 # Layout top of the pnr build with behavioral models of its fakeram macros. The
 # harness binds to the top name cmb_tb_top, so the build has a top of its own.
-PNR_TB_SRC := $(wildcard dv/tb/pnr/*.sv dv/tb/pnr/*.f)
+PNR_TB_SRC := $(wildcard dv/tb/pnr/*.sv dv/tb/pnr/*.svh dv/tb/pnr/*.f)
 TB_TOP_cmb_pnr_tb := dv/tb/pnr/cmb_tb_top.sv
 $(eval $(call tb_rule,pnr_top,dv/tb/pnr/cmb_pnr_tb.f,dv/tests/top/cmb_pnr_test.cpp))
 $(BUILD_DIR)/tb/model_cmb_pnr_tb/Vcmb_tb_top__ALL.a: $(PNR_TB_SRC)
@@ -554,7 +554,7 @@ GATE_PLUSARGS ?=
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 
-.PHONY: gate xcheck gate-inputs
+.PHONY: gate xcheck gate-verilator gate-inputs
 gate-inputs:
 	@test -n "$(FLOW_HOME)" && test -f $(CELL_DIR)/empty.v || { echo "gate: ASAP7 cell models not found under FLOW_HOME"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth-pnr"; exit 1; }
@@ -562,14 +562,14 @@ gate-inputs:
 # The netlist can change under the same name, so the bench is always compiled again
 $(GATE_DIR)/cmb_gate.vvp: gate-inputs
 	@mkdir -p $(GATE_DIR)
-	$(IVERILOG) -g2012 -o $@ -s cmb_gate_tb $(GATE_MODELS) dv/gate/cmb_gate_tb.sv $(GATE_CELLS) \
+	$(IVERILOG) -g2012 -Idv/tb/pnr -o $@ -s cmb_gate_tb $(GATE_MODELS) dv/gate/cmb_gate_tb.sv $(GATE_CELLS) \
 	  $(GATE_NETLIST) > $(GATE_DIR)/cmb_gate.build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/cmb_gate.build.log; echo "BUILD FAILED cmb_gate"; rm -f $@; exit 1; }
 
-# gate_run(name, plusargs): passes only with a count line and no failed line
+# gate_run(name, simulator command): passes only with a count line and no failed line
 define gate_run
 	@mkdir -p $(TEST_DIR)
-	@start=$$(date +%s); $(VVP) -n $(GATE_DIR)/cmb_gate.vvp $(2) > $(TEST_DIR)/$(1).out 2>&1; status=$$?; \
+	@start=$$(date +%s); $(2) > $(TEST_DIR)/$(1).out 2>&1; status=$$?; \
 	  grep -qE '^[0-9]+ passed, 0 failed$$' $(TEST_DIR)/$(1).out || status=1; \
 	  grep -E '^(FAIL|output|o_|fakeram)' $(TEST_DIR)/$(1).out; \
 	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo 'no count line')" \
@@ -577,10 +577,35 @@ define gate_run
 endef
 
 xcheck: $(GATE_DIR)/cmb_gate.vvp
-	$(call gate_run,xcheck,+march_sel=08)
+	$(call gate_run,xcheck,$(VVP) -n $< +march_sel=08)
 
 gate: $(GATE_DIR)/cmb_gate.vvp
-	$(call gate_run,gate,+march_sel=ff $(GATE_PLUSARGS))
+	$(call gate_run,gate,$(VVP) -n $< +march_sel=ff $(GATE_PLUSARGS))
+
+# Verilator runs the same bench with the flop models of dv/gate in place of the
+# flow's sequential cells, whose table primitives race in its schedule. A
+# netlist with any other sequential cell fails to build. Nets start from random
+# values of GATEV_SEED, and the bench's unknown-output checks pass trivially.
+# The specify blocks of the cells hold only zero delays and timing checks.
+GATEV_DIR    := $(BUILD_DIR)/gatev
+GATEV_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(wildcard dv/gate/*_ASAP7_75t_R.sv)
+GATEV_SEED   ?= 1
+GATEV_FLAGS  := --binary --timing --timescale 1ps/1ps -Wno-SPECIFYIGN --x-assign unique \
+	--x-initial unique --top-module cmb_gate_tb --prefix Vcmb_gate_tb -Idv/tb/pnr
+
+# Building the model takes about 20 minutes, so it is rebuilt only when an
+# input, an option or the name of the netlist changes
+$(if $(filter gate-verilator %/Vcmb_gate_tb,$(MAKECMDGOALS)),$(call \
+  write_if_changed,$(GATEV_DIR)/options,$(GATEV_FLAGS) $(GATEV_CELLS) $(GATE_NETLIST)))
+$(GATEV_DIR)/Vcmb_gate_tb: $(wildcard $(GATE_NETLIST)) $(GATE_MODELS) $(wildcard dv/tb/pnr/*.svh) dv/gate/cmb_gate_tb.sv \
+  $(GATEV_CELLS) $(GATEV_DIR)/options | gate-inputs
+	@mkdir -p $(GATEV_DIR)
+	$(VERILATOR) $(GATEV_FLAGS) --build-jobs $(JOBS) -Mdir $(GATEV_DIR) $(GATE_MODELS) dv/gate/cmb_gate_tb.sv \
+	  $(GATEV_CELLS) $(GATE_NETLIST) > $(GATEV_DIR)/cmb_gate.build.log 2>&1 \
+	  || { tail -n 30 $(GATEV_DIR)/cmb_gate.build.log; echo "BUILD FAILED cmb_gate (Verilator)"; rm -f $@; exit 1; }
+
+gate-verilator: $(GATEV_DIR)/Vcmb_gate_tb
+	$(call gate_run,gate-verilator,$< +verilator+rand+reset+2 +verilator+seed+$(GATEV_SEED) +march_sel=ff $(GATE_PLUSARGS))
 
 # FORMAL AND COVERAGE
 .PHONY: formal coverage

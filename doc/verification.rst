@@ -262,7 +262,17 @@ and nothing has an initial value:
 eight macros. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
 ``+expect_fail`` giving the instances that must fail.
 
-.. list-table:: Results on the synthesized netlist (110,972 cells before the serial chain; the two fault-free runs were repeated on the final netlist of 101,710 cells with 51 checks passing each)
+``make gate-verilator`` runs the same bench with March C- on all eight macros
+in Verilator, also outside CI. It reads the flow's combinational cells, but
+the two flops of the netlist (DFFHQx4 and DFFASRHQNx1) come from
+``dv/gate``, because Verilator schedules the flow's flop primitives wrongly
+(see the known issues). Every net starts from a random value of
+``GATEV_SEED`` (1 by default). Verilator has no X, so the checks of unknown
+outputs pass trivially there and only Icarus covers the start from X. The
+model takes about 20 minutes to build and is rebuilt only when an input
+changes, and a run takes a few seconds.
+
+.. list-table:: Results on the synthesized netlist of the layout top (101,710 cells)
    :header-rows: 1
 
    * - Run
@@ -283,12 +293,23 @@ eight macros. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
    * - ``make gate`` with the stuck-at cell of test-pnr (instance 4, word
        63, bit 20, stuck at 1, ``+expect_fail=10``)
      - 51 checks pass. INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as the
-       reference model predicts in test-pnr.
+       reference model predicts in test-pnr. This run was made on an earlier
+       netlist of 110,972 cells, before the serial chain, and has not been
+       repeated on the final one.
+     - 24,516
+   * - ``make gate-verilator``, seed 1, final netlist
+     - 51 checks pass. March C- on all eight macros ends without fail in
+       20,498 cycles, as in Icarus, and both ID reads return 0x434D4210.
+       Seeds 2 to 5 were run on the earlier netlist of 110,972 cells only,
+       where everything but the ID value (0x434D4201 before the version field
+       was set to release 1.0) passed.
+     - 24,309
+   * - ``make gate-verilator`` with the stuck-at cell above
+     - INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as in Icarus, with the same
+       two ID fails. Earlier netlist as above.
      - 24,516
 
-The C++ harness does not run the netlist. Built in Verilator with the same
-cell models, the netlist fails March C- in every macro while Icarus passes it,
-see the known issues.
+The C++ harness does not run the netlist.
 
 Cover points
 ============

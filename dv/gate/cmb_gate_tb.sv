@@ -97,41 +97,7 @@ module cmb_gate_tb;
   logic [          N-1:0] o_test_mode;
 
   cmb_pnr_top u_pnr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_por_n       (i_por_n),
-      .i_tck         (i_tck),
-      .i_tms         (i_tms),
-      .i_tdi         (i_tdi),
-      .i_trst_n      (i_trst_n),
-      .o_tdo         (o_tdo),
-      .o_tdo_en      (o_tdo_en),
-      .i_psel        (i_psel),
-      .i_penable     (i_penable),
-      .i_pwrite      (i_pwrite),
-      .i_paddr       (i_paddr),
-      .i_pwdata      (i_pwdata),
-      .i_pstrb       (i_pstrb),
-      .i_pprot       (i_pprot),
-      .o_prdata      (o_prdata),
-      .o_pready      (o_pready),
-      .o_pslverr     (o_pslverr),
-      .o_irq         (o_irq),
-      .o_busy        (o_busy),
-      .o_done        (o_done),
-      .o_fail        (o_fail),
-      .o_repair_valid(o_repair_valid),
-      .o_fuse_addr   (o_fuse_addr),
-      .o_fuse_sense  (o_fuse_sense),
-      .i_fuse_rdata  (i_fuse_rdata),
-      .o_fuse_pgm    (o_fuse_pgm),
-      .o_fuse_bit    (o_fuse_bit),
-      .i_fn_ce       (i_fn_ce),
-      .i_fn_we       (i_fn_we),
-      .i_fn_addr     (i_fn_addr),
-      .i_fn_wdata    (i_fn_wdata),
-      .o_fn_rdata    (o_fn_rdata),
-      .o_test_mode   (o_test_mode)
+      `include "cmb_pnr_top_ports.svh"
   );
 
   // MACRO PINS

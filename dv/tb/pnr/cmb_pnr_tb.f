@@ -1,4 +1,5 @@
 -f rtl/cmb_pnr.f
++incdir+dv/tb/pnr
 dv/tb/pnr/cmb_fakeram.sv
 dv/tb/pnr/fakeram7_256x32.sv
 dv/tb/pnr/fakeram7_64x21.sv

@@ -1,23 +1,3 @@
 // Behavioral model of the ASAP7 macro fakeram7_2048x39, under the macro's name and pins.
-module fakeram7_2048x39 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [10:0] addr_in,
-    input  logic [38:0] wd_in,
-    output logic [38:0] rd_out
-);
-
-  cmb_fakeram #(
-      .DEPTH(2048),
-      .WIDTH(39)
-  ) u_model (
-      .i_clk  (clk),
-      .i_ce   (ce_in),
-      .i_we   (we_in),
-      .i_addr (addr_in),
-      .i_wdata(wd_in),
-      .o_rdata(rd_out)
-  );
-
-endmodule
+`include "cmb_fakeram_macro.svh"
+`CMB_FAKERAM_MACRO(fakeram7_2048x39, 2048, 39)

@@ -1,23 +1,3 @@
 // Behavioral model of the ASAP7 macro fakeram7_256x32, under the macro's name and pins.
-module fakeram7_256x32 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [31:0] wd_in,
-    output logic [31:0] rd_out
-);
-
-  cmb_fakeram #(
-      .DEPTH(256),
-      .WIDTH(32)
-  ) u_model (
-      .i_clk  (clk),
-      .i_ce   (ce_in),
-      .i_we   (we_in),
-      .i_addr (addr_in),
-      .i_wdata(wd_in),
-      .o_rdata(rd_out)
-  );
-
-endmodule
+`include "cmb_fakeram_macro.svh"
+`CMB_FAKERAM_MACRO(fakeram7_256x32, 256, 32)

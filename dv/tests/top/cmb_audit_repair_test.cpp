@@ -12,6 +12,7 @@
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_repair_common.h"
 #include "cmb_test_common.h"
 
 using namespace cmb;
@@ -20,13 +21,6 @@ using namespace cmb::test;
 namespace {
 
 // FIELDS
-constexpr uint32_t kShift = 1u << 1;
-constexpr uint32_t kUpdate = 1u << 2;
-constexpr uint32_t kReplace = 1u << 3;
-constexpr uint32_t kChBusy = 1u << 0;
-constexpr uint32_t kChWindow = 1u << 1;
-constexpr uint32_t kChCaptured = 1u << 2;
-constexpr uint32_t kChValid = 1u << 3;
 constexpr uint32_t kLoad = 1u << 0;
 constexpr uint32_t kProgram = 1u << 1;
 constexpr uint32_t kFsBlank = 1u << 2;
@@ -34,68 +28,11 @@ constexpr uint32_t kFsCorrupt = 1u << 3;
 constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kFsLoadBits = 0xFFCu;  // bits 2 to 11, kept by i_rst_n
 
-constexpr uint32_t kModeRetest = 1u << 16;
 constexpr uint32_t kNotRunAll = 0xFFFFFFFFu;
-
-enum Result : uint32_t { kResNone, kResOk, kResNothing, kResNoRoom, kResVerify, kResCorrupt };
-uint32_t result_of(uint32_t status) { return (status >> 12) & 0x7; }
-uint32_t attempts_of(uint32_t status) { return (status >> 8) & 0xF; }
-uint32_t verdict_field(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
 
 constexpr uint32_t kStepBudgetReset = 0x00100000;
 
-// REPAIR WORDS
-std::string text_of(const RepairWord& word) {
-  std::string text;
-  char item[48];
-  for (int k = 0; k < 4; ++k) {
-    if (!word.rows[k].en && word.rows[k].addr == 0) continue;
-    std::snprintf(item, sizeof(item), "%sR%d=%s%x.%u", text.empty() ? "" : " ", k,
-                  word.rows[k].en ? "" : "off:", word.rows[k].addr >> 16, word.rows[k].addr & 0xFFFF);
-    text += item;
-  }
-  for (int k = 0; k < 2; ++k) {
-    if (!word.cols[k].en && word.cols[k].bit == 0) continue;
-    std::snprintf(item, sizeof(item), "%sC%d=%sb%u", text.empty() ? "" : " ", k,
-                  word.cols[k].en ? "" : "off:", word.cols[k].bit);
-    text += item;
-  }
-  return text.empty() ? "none" : text;
-}
-
-RepairWord random_repair(const InstShape& shape, uint64_t& rng) {
-  RepairWord word;
-  bool enabled = false;
-  while (!enabled) {
-    for (uint32_t k = 0; k < shape.spare_rows; ++k) {
-      word.rows[k].en = splitmix(rng) & 1u;
-      const uint32_t bank = static_cast<uint32_t>(splitmix(rng) % shape.banks);
-      const uint32_t row = static_cast<uint32_t>(splitmix(rng) % shape.rows);
-      word.rows[k].addr = (bank << 16) | row;
-      enabled |= word.rows[k].en;
-    }
-    for (uint32_t k = 0; k < shape.spare_cols; ++k) {
-      word.cols[k].en = splitmix(rng) & 1u;
-      word.cols[k].bit = static_cast<uint32_t>(splitmix(rng) % shape.width);
-      enabled |= word.cols[k].en;
-    }
-  }
-  return word;
-}
-
 // FUSE IMAGES
-// One to three records in instance order
-std::vector<fuse::Record> random_segment(Harness& h, uint64_t& rng) {
-  const int count = 1 + static_cast<int>(splitmix(rng) % 3);
-  std::set<uint32_t> instances;
-  while (static_cast<int>(instances.size()) < count) {
-    instances.insert(static_cast<uint32_t>(splitmix(rng) % h.num_inst()));
-  }
-  std::vector<fuse::Record> records;
-  for (const uint32_t inst : instances) records.push_back({inst, random_repair(h.shape(inst), rng)});
-  return records;
-}
-
 fuse::Image random_image(Harness& h, int segments, uint64_t seed) {
   fuse::Image image;
   uint64_t rng = seed;
@@ -103,89 +40,11 @@ fuse::Image random_image(Harness& h, int segments, uint64_t seed) {
   return image;
 }
 
-fuse::Array flipped(const fuse::Array& array, uint32_t word, const std::vector<int>& bits) {
-  fuse::Array result = array;
-  for (const int bit : bits) result[word] ^= uint64_t(1) << bit;
-  return result;
-}
-
-std::vector<int> distinct_bits(uint64_t& rng, int count) {
-  std::vector<int> bits;
-  while (static_cast<int>(bits.size()) < count) {
-    const int bit = static_cast<int>(splitmix(rng) % fuse::kWordBits);
-    if (std::find(bits.begin(), bits.end(), bit) == bits.end()) bits.push_back(bit);
-  }
-  return bits;
-}
-
 uint32_t ones_in(const std::vector<uint32_t>& data) {
   uint32_t count = 0;
   for (const uint32_t word : data) count += __builtin_popcountll(fuse::encode(word));
   return count;
 }
-
-// MODEL
-// The reference model runs the pass on copies of the memories with the applied
-// repair, and the analysis model takes the failing reads of each instance in order.
-struct PassPrediction {
-  RunOutcome outcome;
-  std::vector<RaVerdict> verdict;
-  std::vector<RepairWord> word;
-  std::vector<RepairWord> captured;  // what CAPTURE loads after this pass
-};
-
-PassPrediction predict_pass(Harness& h, std::vector<MemModel>& copies, uint32_t mode, uint32_t sel,
-                            const std::vector<RepairWord>& applied, uint32_t toggle_budget = 0xFFFF,
-                            const std::vector<uint64_t>& ucode = {}, uint32_t step_budget = kStepBudgetReset) {
-  std::vector<InstShape> shapes;
-  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
-  RunConfig config;
-  config.mode = mode & ~kModeRetest;
-  config.inst_sel = sel & h.all_inst_mask();
-  config.toggle_budget = toggle_budget;
-  config.step_budget = step_budget;
-  std::copy(ucode.begin(), ucode.begin() + std::min<size_t>(ucode.size(), config.ucode.size()),
-            config.ucode.begin());
-  std::vector<MemModel*> pointers;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    copies[i].set_repair(applied[i]);
-    pointers.push_back(&copies[i]);
-  }
-  RefModel model(shapes);
-  PassPrediction p;
-  p.outcome = model.run(config, pointers);
-
-  const int n = h.num_inst();
-  p.verdict.assign(n, RaVerdict::kNotRun);
-  p.word.assign(n, RepairWord{});
-  p.captured = applied;
-  std::vector<std::vector<RaRead>> reads(n);
-  for (const FailRecord& fail : p.outcome.fails) {
-    RaRead read;
-    read.row = (fail.bank << 16) | fail.row;
-    read.col = fail.col;
-    read.bits = fail.bits & Bits::ones(static_cast<int>(std::min<uint32_t>(shapes[fail.inst].width, 144)));
-    reads[fail.inst].push_back(read);
-  }
-  for (int i = 0; i < n; ++i) {
-    if (!((config.inst_sel >> i) & 1u) || p.outcome.err_code != 0) continue;
-    RaModel analysis(ra_shape_of(shapes[i]));
-    analysis.pass_start(applied[i]);
-    for (const RaRead& read : reads[i]) analysis.read(read);
-    analysis.seal();
-    p.verdict[i] = analysis.verdict();
-    p.word[i] = analysis.word();
-    if (p.verdict[i] == RaVerdict::kClean || p.verdict[i] == RaVerdict::kRepairable) {
-      p.captured[i] = p.word[i];
-    }
-  }
-  return p;
-}
-
-struct RetestPrediction {
-  PassPrediction test;
-  PassPrediction retest;
-};
 
 // BENCH
 // A default-build harness with a watchdog, assertion counting, and a record of
@@ -283,19 +142,9 @@ class Bench {
   bool refused(uint32_t addr, uint32_t data) { return write_refused(*h, Master::kApb, addr, data); }
 
   // APB write, returns the cycle in which PREADY was sampled, or 0 when refused
-  uint64_t apb_write_at(uint32_t addr, uint32_t data) {
-    const size_t index = h->apb().post({true, addr, data});
-    h->apb().wait_idle();
-    const ApbBfm::Transfer& transfer = h->apb().results()[index];
-    if (!transfer.done || transfer.slverr || transfer.timeout) return 0;
-    return transfer.end_cycle;
-  }
+  uint64_t apb_write_at(uint32_t addr, uint32_t data) { return apb_write_cycle(*h, addr, data); }
 
-  std::vector<RepairWord> applied() const {
-    std::vector<RepairWord> words;
-    for (int i = 0; i < h->num_inst(); ++i) words.push_back(h->mem_port(i).repair);
-    return words;
-  }
+  std::vector<RepairWord> applied() const { return applied_words(*h); }
 
   void check_applied(const std::vector<RepairWord>& expected, const std::string& when) {
     for (int i = 0; i < h->num_inst(); ++i) {
@@ -318,26 +167,9 @@ class Bench {
     return status;
   }
 
-  uint64_t wait_chain_idle(uint64_t limit = 20000) {
-    const uint64_t end = h->cycle() + limit;
-    while (h->cycle() < end) {
-      const size_t index = h->apb().post({false, kChainStatus});
-      h->apb().wait_idle();
-      const ApbBfm::Transfer& transfer = h->apb().results()[index];
-      if (transfer.done && !transfer.slverr && !(transfer.rdata & kChBusy)) return transfer.end_cycle;
-    }
-    check(false, "CHAIN_STATUS.busy still set after %llu cycles", (unsigned long long)limit);
-    return 0;
-  }
+  uint64_t wait_chain_idle(uint64_t limit = 20000) { return poll_chain_idle(*h, limit); }
 
-  // Fuse timing registers and the macro model together
-  void timing(uint32_t sense, uint32_t pulse, uint32_t retry) {
-    wr(kFuseSense, sense);
-    wr(kFusePulse, pulse);
-    wr(kFuseRetry, retry);
-    fuse().sense_cycles = sense;
-    fuse().pulse_cycles = pulse;
-  }
+  void timing(uint32_t sense, uint32_t pulse, uint32_t retry) { set_fuse_timing(*h, sense, pulse, retry); }
 
   bool fuse_command(uint32_t bits, uint32_t* status = nullptr) {
     if (refused(kFuseCmd, bits)) return false;
@@ -359,7 +191,7 @@ class Bench {
 
   RepairWord shift_window(uint32_t inst) {
     wr(kChainInst, inst);
-    wr(kChainCtrl, kShift);
+    wr(kChainCtrl, kChainShift);
     h->clock(2);
     wait_chain_idle();
     std::array<uint32_t, 3> words{};
@@ -381,11 +213,9 @@ class Bench {
   RetestPrediction predict_retest(uint32_t mode, uint32_t sel, uint32_t toggle_budget = 0xFFFF,
                                   const std::vector<uint64_t>& ucode = {},
                                   uint32_t step_budget = kStepBudgetReset) {
-    RetestPrediction r;
-    std::vector<MemModel> copies = snapshot(*h);
-    r.test = predict_pass(*h, copies, mode, sel, applied(), toggle_budget, ucode, step_budget);
-    r.retest = predict_pass(*h, copies, mode, sel, r.test.captured, toggle_budget, ucode, step_budget);
-    return r;
+    RunConfig config = make_config(*h, mode, sel, ucode, toggle_budget);
+    config.step_budget = step_budget;
+    return cmb::test::predict_retest(*h, config, applied());
   }
 
   // START over APB, false when refused. Returns once o_busy was seen, so that
@@ -515,7 +345,7 @@ void check_without_analysis(Bench& bench, const std::string& when) {
   const uint64_t pulses = bench.fuse().pulses;
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "%s: CAPTURE refused without valid analysis", text);
   bench.wait_chain_idle();
-  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "%s: CHAIN_STATUS 0x%x after CAPTURE", text,
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "%s: CHAIN_STATUS 0x%x after CAPTURE", text,
         bench.rd(kChainStatus));
   if (!bench.refused(kFuseCmd, kProgram)) {
     check(false, "%s: PROGRAM accepted without valid analysis", text);
@@ -670,7 +500,7 @@ void test_retest_abort_in_wait() {
   check(bench.wait_ra_valid(2000) == kRaValid, "RA_STATUS not valid after the plain run");
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE after the plain run refused");
   bench.wait_chain_idle();
-  check(bench.apb_write_at(kChainCtrl, kUpdate) != 0, "UPDATE refused");
+  check(bench.apb_write_at(kChainCtrl, kChainUpdate) != 0, "UPDATE refused");
   bench.wait_chain_idle();
   h.clock(4);
   bench.check_applied(r.test.captured, "after CAPTURE and UPDATE");
@@ -721,7 +551,7 @@ void test_retest_abort_in_wait() {
   const RepairWord segment = bench.shift_window(6);
   check(segment == RepairWord{}, "segment 6 after a core reset in the retest pass %s, expected 0",
         text_of(segment).c_str());
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after a core reset in the retest pass");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted after a core reset in the retest pass");
   bench.check_applied(r.test.captured, "after a refused UPDATE");
 }
 
@@ -854,7 +684,7 @@ void check_segments(Bench& bench, const std::vector<RepairWord>& expected, const
 }
 
 void chain_update(Bench& bench, const std::string& when) {
-  check(bench.apb_write_at(kChainCtrl, kUpdate) != 0, "%s: UPDATE refused", when.c_str());
+  check(bench.apb_write_at(kChainCtrl, kChainUpdate) != 0, "%s: UPDATE refused", when.c_str());
   bench.wait_chain_idle();
   bench.h->clock(4);
 }
@@ -870,13 +700,13 @@ void test_segments_after_loads() {
 
   // Good LOAD with the window bit set beforehand
   bench.shift_window(0);
-  check(bench.rd(kChainStatus) == kChWindow, "window bit clear after SHIFT");
+  check(bench.rd(kChainStatus) == kChainWindow, "window bit clear after SHIFT");
   bench.fuse().array = image.raw;
   uint32_t status = 0;
   check(bench.fuse_command(kLoad, &status), "LOAD refused");
   check((status & kFsApplied) && result_of(status) == kResOk, "FUSE_STATUS 0x%04x after a good LOAD", status);
   bench.check_applied(model.applied, "good LOAD");
-  check(bench.rd(kChainStatus) == kChValid,
+  check(bench.rd(kChainStatus) == kChainValid,
         "CHAIN_STATUS 0x%x after a good LOAD, expected valid only", bench.rd(kChainStatus));
   check_segments(bench, model.applied, "after a good LOAD");
   size_t before = bench.changes.size();
@@ -895,7 +725,7 @@ void test_segments_after_loads() {
   check(h.repair_valid(), "o_repair_valid dropped by a corrupt LOAD command");
   check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS 0x%x after a corrupt LOAD", bench.rd(kChainStatus));
   check_segments(bench, zero, "after a corrupt LOAD");
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after a corrupt LOAD");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted after a corrupt LOAD");
   bench.check_applied(model.applied, "refused UPDATE after a corrupt LOAD");
 
   // Blank LOAD keeps the applied repair, its attempt cleared the segments
@@ -940,7 +770,7 @@ void test_segments_after_loads() {
   check(!h.repair_valid(), "o_repair_valid high after a corrupt power-on load");
   bench.check_applied(zero, "corrupt power-on load");
   check_segments(bench, zero, "after the corrupt power-on load");
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after the corrupt power-on load");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted after the corrupt power-on load");
   check(!h.repair_valid(), "o_repair_valid high after a refused UPDATE");
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE refused after the corrupt power-on load");
   bench.wait_chain_idle();
@@ -1001,7 +831,7 @@ void test_program_after_retest() {
   const auto manual_words = words_of(manual);
   bench.wr(kChainInst, 2);
   for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, manual_words[w]);
-  check(bench.apb_write_at(kChainCtrl, kReplace) != 0, "REPLACE refused");
+  check(bench.apb_write_at(kChainCtrl, kChainReplace) != 0, "REPLACE refused");
   bench.wait_chain_idle();
   chain_update(bench, "UPDATE of the manual word");
   std::vector<RepairWord> expected_applied = r.retest.captured;
@@ -1157,7 +987,7 @@ void test_retest_in_groups() {
   bench.check_applied(r.test.captured, "after the retest run");
 
   // Results of the retest pass against the model
-  check(bench.rd(kChainStatus) == kChValid, "CHAIN_STATUS 0x%x after the retest run, expected valid only",
+  check(bench.rd(kChainStatus) == kChainValid, "CHAIN_STATUS 0x%x after the retest run, expected valid only",
         bench.rd(kChainStatus));
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
   const uint32_t retest = bench.rd(kRetestVerdictLo);
@@ -1357,7 +1187,7 @@ void aborted_run(Bench& bench, uint32_t sel, uint32_t budget, const AbortPoint& 
   check((ra_at_end & kRaValid) == 0, "%s: RA_STATUS 0x%x at the end of the aborted run", text, ra_at_end);
   h.clock(kSearchWait);
   const uint32_t chain_after = bench.rd(kChainStatus);
-  check(chain_after == (point.retest_started ? kChValid : chain), "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
+  check(chain_after == (point.retest_started ? kChainValid : chain), "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
         chain_after, chain);
   check_ra(bench, point.name, e);
   bench.check_applied(now_applied, point.name);
@@ -1366,6 +1196,14 @@ void aborted_run(Bench& bench, uint32_t sel, uint32_t budget, const AbortPoint& 
 
 uint64_t middle(const std::pair<uint64_t, uint64_t>& window, uint64_t start) {
   return (window.first + window.second) / 2 - start;
+}
+
+// Access windows of instances 5 and 6 in a reference run, false when either count is off
+bool windows_seen(Bench& bench, size_t count, const char* run) {
+  if (bench.windows[5].size() == count && bench.windows[6].size() == count) return true;
+  check(false, "%s shows %zu and %zu windows of instances 5 and 6", run, bench.windows[5].size(),
+        bench.windows[6].size());
+  return false;
 }
 
 void test_abort_endings() {
@@ -1390,11 +1228,7 @@ void test_abort_endings() {
         "model verdicts %s %s %s, the case needs repairable, unrepairable and repairable",
         ra_verdict_name(reference.test.verdict[3]), ra_verdict_name(reference.test.verdict[5]),
         ra_verdict_name(reference.test.verdict[6]));
-  if (bench.windows[5].size() != 1 || bench.windows[6].size() != 1) {
-    check(false, "plain reference run shows %zu and %zu windows of instances 5 and 6", bench.windows[5].size(),
-          bench.windows[6].size());
-    return;
-  }
+  if (!windows_seen(bench, 1, "plain reference run")) return;
   const uint64_t s = bench.busy_rise;
   const auto group_one = bench.windows[5][0];
   const auto group_two = bench.windows[6][0];
@@ -1426,11 +1260,7 @@ void test_abort_endings() {
   // Retest runs, each from zero applied repair
   bench.power_cycle();
   run_normal(bench, kMarchCm | kModeRetest, sel, budget, "retest reference run");
-  if (bench.windows[5].size() != 2 || bench.windows[6].size() != 2) {
-    check(false, "retest reference run shows %zu and %zu windows of instances 5 and 6", bench.windows[5].size(),
-          bench.windows[6].size());
-    return;
-  }
+  if (!windows_seen(bench, 2, "retest reference run")) return;
   const uint64_t t = bench.busy_rise;
   const auto test_two = bench.windows[6][0];
   const auto retest_one = bench.windows[5][1];

@@ -12,6 +12,7 @@
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_repair_common.h"
 #include "cmb_test_common.h"
 
 using namespace cmb;
@@ -26,65 +27,9 @@ constexpr uint32_t kFsPending = 1u << 1;
 constexpr uint32_t kFsCorrupt = 1u << 3;
 constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kFsLoadResult = 0xFFCu;  // bits 2 to 11, kept until the next load
-constexpr uint32_t kRetryReset = 0x0303;
-
-uint32_t result_of(uint32_t status) { return (status >> 12) & 0x7u; }
-uint32_t attempts_of(uint32_t status) { return (status >> 8) & 0xFu; }
-
-enum Result : uint32_t { kResNone, kResOk, kResNothing, kResNoRoom, kResVerify, kResCorrupt };
 
 // RUNS
-constexpr uint32_t kModeRetest = 1u << 16;
 constexpr uint32_t kAllNotRun = 0xFFFFFFFFu;  // a verdict register with every field "not run"
-
-uint32_t verdict_field(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
-
-std::string text_of(const RepairWord& word) {
-  std::string text;
-  char item[48];
-  for (int k = 0; k < 4; ++k) {
-    if (!word.rows[k].en && word.rows[k].addr == 0) continue;
-    std::snprintf(item, sizeof(item), "%sR%d=%s%x.%u", text.empty() ? "" : " ", k,
-                  word.rows[k].en ? "" : "off:", word.rows[k].addr >> 16, word.rows[k].addr & 0xFFFF);
-    text += item;
-  }
-  for (int k = 0; k < 2; ++k) {
-    if (!word.cols[k].en && word.cols[k].bit == 0) continue;
-    std::snprintf(item, sizeof(item), "%sC%d=%sb%u", text.empty() ? "" : " ", k,
-                  word.cols[k].en ? "" : "off:", word.cols[k].bit);
-    text += item;
-  }
-  return text.empty() ? "none" : text;
-}
-
-bool same_word(const RepairWord& a, const RepairWord& b) {
-  for (int k = 0; k < 4; ++k)
-    if (a.rows[k].en != b.rows[k].en || a.rows[k].addr != b.rows[k].addr) return false;
-  for (int k = 0; k < 2; ++k)
-    if (a.cols[k].en != b.cols[k].en || a.cols[k].bit != b.cols[k].bit) return false;
-  return true;
-}
-
-// Random legal word, at least one spare of the instance enabled
-RepairWord random_repair(const InstShape& shape, uint64_t& rng) {
-  RepairWord word;
-  bool enabled = shape.spare_rows + shape.spare_cols == 0;
-  while (!enabled) {
-    for (uint32_t k = 0; k < shape.spare_rows; ++k) {
-      word.rows[k].en = splitmix(rng) & 1u;
-      const uint32_t bank = static_cast<uint32_t>(splitmix(rng) % shape.banks);
-      const uint32_t row = static_cast<uint32_t>(splitmix(rng) % shape.rows);
-      word.rows[k].addr = (bank << 16) | row;
-      enabled |= word.rows[k].en;
-    }
-    for (uint32_t k = 0; k < shape.spare_cols; ++k) {
-      word.cols[k].en = splitmix(rng) & 1u;
-      word.cols[k].bit = static_cast<uint32_t>(splitmix(rng) % shape.width);
-      enabled |= word.cols[k].en;
-    }
-  }
-  return word;
-}
 
 // Records of the given instances in that order
 std::vector<fuse::Record> records_of(Harness& h, const std::vector<uint32_t>& instances,
@@ -122,11 +67,7 @@ class Bench {
     add_watchdog(harness, &watchdog_);
     last_.resize(harness.num_inst());
     harness.add_monitor([this](Harness& edge) {
-      uint32_t changed = 0;
-      for (int i = 0; i < edge.num_inst(); ++i) {
-        if (!same_word(edge.mem_port(i).repair, last_[i])) changed |= 1u << i;
-        last_[i] = edge.mem_port(i).repair;
-      }
+      const uint32_t changed = changed_instances(edge, last_);
       if (changed) changes.push_back({edge.cycle(), changed});
       if (valid_last_ && !edge.repair_valid() && edge.por_n()) ++valid_drops;
       valid_last_ = edge.repair_valid();
@@ -170,20 +111,10 @@ class Bench {
   }
 
   // APB write, the cycle in which PREADY was sampled, or 0 when refused
-  uint64_t write_at(uint32_t addr, uint32_t data) {
-    const size_t index = h->apb().post({true, addr, data});
-    h->apb().wait_idle();
-    const ApbBfm::Transfer& transfer = h->apb().results()[index];
-    if (!transfer.done || transfer.slverr || transfer.timeout) return 0;
-    return transfer.end_cycle;
-  }
+  uint64_t write_at(uint32_t addr, uint32_t data) { return apb_write_cycle(*h, addr, data); }
 
   void timing(uint32_t sense, uint32_t pulse, uint32_t retry) {
-    wr(kFuseSense, sense);
-    wr(kFusePulse, pulse);
-    wr(kFuseRetry, retry);
-    fuse().sense_cycles = sense;
-    fuse().pulse_cycles = pulse;
+    set_fuse_timing(*h, sense, pulse, retry);
     sense_ = sense;
     retry_ = retry;
   }
@@ -224,11 +155,7 @@ class Bench {
     return 0;
   }
 
-  std::vector<RepairWord> applied() const {
-    std::vector<RepairWord> words;
-    for (int i = 0; i < h->num_inst(); ++i) words.push_back(h->mem_port(i).repair);
-    return words;
-  }
+  std::vector<RepairWord> applied() const { return applied_words(*h); }
 
   void check_applied(const std::vector<RepairWord>& expected, const std::string& when) {
     const std::vector<RepairWord> now = applied();
@@ -384,67 +311,7 @@ void check_segments(Bench& bench, const std::vector<RepairWord>& expected, uint3
   }
 }
 
-// PASS PREDICTION
-// The reference model runs a pass on the memories with the applied repair, and the
-// analysis model takes the failing reads of each instance in order.
-struct Pass {
-  RunOutcome outcome;
-  std::vector<RaVerdict> verdict;
-  std::vector<RepairWord> merged;
-  std::vector<RepairWord> captured;  // what a capture with valid analysis loads
-};
-
-Pass predict_pass(Harness& h, std::vector<MemModel>& memories, RunConfig config,
-                  const std::vector<RepairWord>& applied) {
-  config.mode &= ~kModeRetest;
-  std::vector<InstShape> shapes;
-  std::vector<MemModel*> pointers;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    shapes.push_back(h.shape(i));
-    memories[i].set_repair(applied[i]);
-    pointers.push_back(&memories[i]);
-  }
-  Pass pass;
-  pass.outcome = RefModel(shapes).run(config, pointers);
-  const int n = h.num_inst();
-  pass.verdict.assign(n, RaVerdict::kNotRun);
-  pass.merged.assign(n, RepairWord{});
-  pass.captured = applied;
-  std::vector<std::vector<RaRead>> reads(n);
-  for (const FailRecord& fail : pass.outcome.fails) {
-    RaRead read;
-    read.row = (fail.bank << 16) | fail.row;
-    read.col = fail.col;
-    read.bits = fail.bits & Bits::ones(static_cast<int>(std::min<uint32_t>(shapes[fail.inst].width, 144)));
-    reads[fail.inst].push_back(read);
-  }
-  for (int i = 0; i < n; ++i) {
-    if (!((config.inst_sel >> i) & 1u) || pass.outcome.err_code != 0) continue;
-    RaModel analysis(ra_shape_of(shapes[i]));
-    analysis.pass_start(applied[i]);
-    for (const RaRead& read : reads[i]) analysis.read(read);
-    analysis.seal();
-    pass.verdict[i] = analysis.verdict();
-    pass.merged[i] = analysis.word();
-    if (pass.verdict[i] == RaVerdict::kClean || pass.verdict[i] == RaVerdict::kRepairable)
-      pass.captured[i] = pass.merged[i];
-  }
-  return pass;
-}
-
-struct Retest {
-  Pass test;
-  Pass retest;
-};
-
-Retest predict_retest(Harness& h, const RunConfig& config, const std::vector<RepairWord>& applied) {
-  std::vector<MemModel> memories = snapshot(h);
-  Retest r;
-  r.test = predict_pass(h, memories, config, applied);
-  r.retest = predict_pass(h, memories, config, r.test.captured);
-  return r;
-}
-
+// VERDICTS AND BOUNDS
 uint32_t verdict_reg(const std::vector<RaVerdict>& verdicts) {
   uint32_t reg = kAllNotRun;
   for (size_t i = 0; i < verdicts.size() && i < 16; ++i) {
@@ -455,7 +322,7 @@ uint32_t verdict_reg(const std::vector<RaVerdict>& verdicts) {
 }
 
 // Cycles a pass may take by the specification, and a retest run with its hand-over
-uint64_t pass_bound(const Pass& pass) { return run_bound(pass.outcome); }
+uint64_t pass_bound(const PassPrediction& pass) { return run_bound(pass.outcome); }
 
 uint64_t search_bound(Harness& h, uint32_t inst_sel) {
   uint64_t bound = 0;
@@ -465,7 +332,7 @@ uint64_t search_bound(Harness& h, uint32_t inst_sel) {
   return bound;
 }
 
-uint64_t retest_bound(Harness& h, const Retest& r, uint32_t inst_sel) {
+uint64_t retest_bound(Harness& h, const RetestPrediction& r, uint32_t inst_sel) {
   return pass_bound(r.test) + pass_bound(r.retest) + search_bound(h, inst_sel) +
          chain::kCaptureBusy + chain::kUpdateBusy + 64;
 }
@@ -500,6 +367,16 @@ RunSeen run_and_wait(Bench& bench, uint32_t mode, uint32_t inst_sel, uint64_t bo
 }
 
 // FUSE IMAGES THROUGH THE CHAIN
+
+// The array holds the records as its first segment and is blank after it
+void check_programmed(Bench& bench, const std::vector<fuse::Record>& records) {
+  const std::vector<uint32_t> data = fuse::segment_data(records);
+  for (size_t k = 0; k < fuse::kWords; ++k) {
+    const uint64_t want = k < data.size() ? fuse::encode(data[k]) : 0;
+    check(bench.fuse().array[k] == want, "fuse word %zu is %s, expected %s", k,
+          fuse::hex_word(bench.fuse().array[k]).c_str(), fuse::hex_word(want).c_str());
+  }
+}
 
 // A load applies the last record of each instance over all good segments, and the
 // chain keeps the loaded words for SHIFT and UPDATE
@@ -698,7 +575,7 @@ std::string stuck(Harness& h, const Cell& cell, int value) {
 
 // Records that PROGRAM writes after the run: every instance whose test or retest
 // verdict is repairable and neither is unrepairable, with the latest merged word
-std::vector<fuse::Record> qualifying(const Retest& r, bool retest_ran) {
+std::vector<fuse::Record> qualifying(const RetestPrediction& r, bool retest_ran) {
   std::vector<fuse::Record> records;
   for (size_t i = 0; i < r.test.verdict.size(); ++i) {
     const RaVerdict test = r.test.verdict[i];
@@ -706,7 +583,7 @@ std::vector<fuse::Record> qualifying(const Retest& r, bool retest_ran) {
     const bool repairable = test == RaVerdict::kRepairable || retest == RaVerdict::kRepairable;
     const bool broken = test == RaVerdict::kUnrepairable || retest == RaVerdict::kUnrepairable;
     if (repairable && !broken)
-      records.push_back({static_cast<uint32_t>(i), retest_ran ? r.retest.merged[i] : r.test.merged[i]});
+      records.push_back({static_cast<uint32_t>(i), retest_ran ? r.retest.word[i] : r.test.word[i]});
   }
   return records;
 }
@@ -728,7 +605,7 @@ void test_retest_program() {
 
   RunConfig config = make_config(h, kMarchCm | kModeRetest, sel);
   const std::vector<RepairWord> zero(n);
-  const Retest r = predict_retest(h, config, zero);
+  const RetestPrediction r = predict_retest(h, config, zero);
   check(r.test.verdict[1] == RaVerdict::kRepairable && r.retest.verdict[1] == RaVerdict::kClean,
         "model: instance 1 not repairable, then clean");
   check(r.test.verdict[2] == RaVerdict::kUnrepairable, "model: instance 2 not unrepairable");
@@ -769,12 +646,7 @@ void test_retest_program() {
   check(bench.changes.size() == before_program, "PROGRAM changed o_mem_repair");
   check(bench.rd(kChainStatus) == (kChainValid | kChainCaptured),
         "CHAIN_STATUS 0x%x after PROGRAM, expected valid and captured", bench.rd(kChainStatus));
-  const std::vector<uint32_t> data = fuse::segment_data(records);
-  for (size_t k = 0; k < fuse::kWords; ++k) {
-    const uint64_t want = k < data.size() ? fuse::encode(data[k]) : 0;
-    check(bench.fuse().array[k] == want, "fuse word %zu is %s, expected %s", k,
-          fuse::hex_word(bench.fuse().array[k]).c_str(), fuse::hex_word(want).c_str());
-  }
+  check_programmed(bench, records);
   bench.wr(kIrqStatus, kIrqFuse);
   bench.check_port("PROGRAM after the retest run");
 
@@ -790,7 +662,7 @@ void test_retest_program() {
   const uint32_t repaired = (1u << 1) | (1u << 4);
   RunConfig plain = make_config(h, kMarchCm, repaired);
   std::vector<MemModel> memories = snapshot(h);
-  const Pass after = predict_pass(h, memories, plain, expected);
+  const PassPrediction after = predict_pass(h, memories, plain, expected);
   const RunSeen second = run_and_wait(bench, kMarchCm, repaired, 2 * pass_bound(after) + 1000);
   check(second.accepted && second.finished && second.inst_fail == 0,
         "run after the power-on load: accepted %d finished %d INST_FAIL 0x%x", second.accepted,
@@ -1311,7 +1183,7 @@ uint64_t start_program(Bench& bench, const ProgramSetup& setup, const std::strin
   bench.load(setup.base.raw, when + ", base image");
   RunConfig config = make_config(h, kSrcUcode, setup.sel, kWriteRead);
   std::vector<MemModel> memories = snapshot(h);
-  const Pass pass = predict_pass(h, memories, config, bench.applied());
+  const PassPrediction pass = predict_pass(h, memories, config, bench.applied());
   const RunSeen run = run_and_wait(bench, kSrcUcode, setup.sel, 2 * pass_bound(pass) + 1000);
   check(run.accepted && run.finished && (run.ra_status & kRaValid), "%s: analysis run failed",
         when.c_str());
@@ -1396,10 +1268,10 @@ void test_program_first_last() {
 
   const RunConfig config = make_config(h, kSrcUcode, sel, kWriteRead);
   std::vector<MemModel> memories = snapshot(h);
-  const Pass pass = predict_pass(h, memories, config, bench.applied());
+  const PassPrediction pass = predict_pass(h, memories, config, bench.applied());
   std::vector<fuse::Record> records;
   for (int i = 0; i < h.num_inst(); ++i) {
-    if (pass.verdict[i] == RaVerdict::kRepairable) records.push_back({static_cast<uint32_t>(i), pass.merged[i]});
+    if (pass.verdict[i] == RaVerdict::kRepairable) records.push_back({static_cast<uint32_t>(i), pass.word[i]});
   }
   check(records.size() == cells.size(), "model: %zu repairable instances, expected %zu", records.size(),
         cells.size());
@@ -1418,12 +1290,7 @@ void test_program_first_last() {
   for (const auto& span : spans) quiet += span.second - span.first + 1;
   note("PROGRAM of %zu records: %zu quiet spans of the fuse port, %llu cycles in all (CHAIN_LEN + 16 = %u)",
        records.size(), spans.size(), static_cast<unsigned long long>(quiet), bench.chain_len + 16);
-  const std::vector<uint32_t> data = fuse::segment_data(records);
-  for (size_t k = 0; k < fuse::kWords; ++k) {
-    const uint64_t want = k < data.size() ? fuse::encode(data[k]) : 0;
-    check(bench.fuse().array[k] == want, "fuse word %zu is %s, expected %s", k,
-          fuse::hex_word(bench.fuse().array[k]).c_str(), fuse::hex_word(want).c_str());
-  }
+  check_programmed(bench, records);
   bench.wr(kIrqStatus, kIrqFuse);
   bench.check_port("PROGRAM of the first and the last instance");
   const fuse::LoadResult model = bench.load(bench.fuse().array, "LOAD of the programmed image");
@@ -1466,11 +1333,23 @@ void test_chain_status_during_fuse() {
   bench.fuse().array = fuse::Array{};
   RunConfig config = make_config(h, kSrcUcode, setup.sel, kWriteRead);
   std::vector<MemModel> memories = snapshot(h);
-  const Pass pass = predict_pass(h, memories, config, bench.applied());
+  const PassPrediction pass = predict_pass(h, memories, config, bench.applied());
   const RunSeen run = run_and_wait(bench, kSrcUcode, setup.sel, 2 * pass_bound(pass) + 1000);
   check(run.accepted && run.finished, "analysis run failed");
   poll_during(kCmdProgram, "PROGRAM");
   bench.check_port("CHAIN_STATUS during fuse commands");
+}
+
+// TRST pulse, then the first REGACC capture, which must show met_reset without done
+void tap_reset(Harness& h, const char* command) {
+  h.set_trst_n(false);
+  h.clock(25);
+  h.set_trst_n(true);
+  h.tap().forget_ir();
+  h.tap().idle(1);
+  const RegResult first = TapBfm::decode(h.tap().launch(false, kFuseStatus, 0));
+  check(!first.done && first.met_reset, "%s: first REGACC capture after the TAP reset: %s", command,
+        response_text(first).c_str());
 }
 
 // A TAP reset alone while a load or PROGRAM rotates the chain changes nothing
@@ -1500,14 +1379,7 @@ void test_tap_reset_load_program() {
   bench.fuse().array = image.raw;
   check(bench.write_at(kFuseCmd, kCmdLoad) != 0, "LOAD refused");
   h.clock(load_offset);
-  h.set_trst_n(false);
-  h.clock(25);
-  h.set_trst_n(true);
-  h.tap().forget_ir();
-  h.tap().idle(1);
-  const RegResult first = TapBfm::decode(h.tap().launch(false, kFuseStatus, 0));
-  check(!first.done && first.met_reset, "LOAD: first REGACC capture after the TAP reset: %s",
-        response_text(first).c_str());
+  tap_reset(h, "LOAD");
   bench.wait_fuse_idle();
   bench.check_outcome(model, before, true, false, from, "LOAD with a TAP reset");
 
@@ -1525,14 +1397,7 @@ void test_tap_reset_load_program() {
   start_program(bench, setup, "PROGRAM with a TAP reset");
   const size_t before_program = bench.changes.size();
   h.clock(program_offset);
-  h.set_trst_n(false);
-  h.clock(25);
-  h.set_trst_n(true);
-  h.tap().forget_ir();
-  h.tap().idle(1);
-  const RegResult second = TapBfm::decode(h.tap().launch(false, kFuseStatus, 0));
-  check(!second.done && second.met_reset, "PROGRAM: first REGACC capture after the TAP reset: %s",
-        response_text(second).c_str());
+  tap_reset(h, "PROGRAM");
   const uint32_t status = bench.wait_fuse_idle();
   check(result_of(status) == kResOk, "PROGRAM with a TAP reset: result %u", result_of(status));
   check(bench.fuse().array == programmed, "PROGRAM with a TAP reset wrote other words");
@@ -1652,7 +1517,7 @@ class HandOver {
   fuse::Image old_image;
   fuse::LoadResult old_model;
   std::vector<RepairWord> old;
-  Retest r;
+  RetestPrediction r;
   std::vector<RepairWord> captured;
   uint64_t bound = 0;
   uint64_t test_end = 0;      // last access of the test pass, cycles after the START write
@@ -1670,7 +1535,7 @@ void test_retest_abort_sweep() {
   HandOver hand(bench);
   const std::vector<RepairWord>& old = hand.old;
   const std::vector<RepairWord>& captured = hand.captured;
-  const Retest& r = hand.r;
+  const RetestPrediction& r = hand.r;
   const uint32_t sel = hand.sel;
   const uint64_t bound = hand.bound;
   const uint64_t update_at = hand.update_at;

@@ -13,6 +13,7 @@
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_repair_common.h"
 #include "cmb_test_common.h"
 
 using namespace cmb;
@@ -20,7 +21,6 @@ using namespace cmb::test;
 
 namespace {
 
-constexpr uint32_t kModeRetest = 1u << 16;
 constexpr uint32_t kFuseLoad = 1u << 0;
 constexpr uint32_t kFuseProgram = 1u << 1;
 constexpr uint32_t kFsBlank = 1u << 2;
@@ -135,55 +135,6 @@ std::vector<std::string> random_faults(const InstShape& shape, uint64_t& rng, in
   }
   return out;
 }
-
-// PASS PREDICTION
-// The reference model runs the pass on copies of the memories with the applied
-// repair, the analysis model takes the failing reads of each instance in order.
-struct Pass {
-  RunOutcome outcome;
-  std::vector<RaVerdict> verdict;
-  std::vector<RepairWord> merged;
-};
-
-Pass predict_pass(Harness& h, std::vector<MemModel>& copies, uint32_t mode, uint32_t sel,
-                  const std::vector<RepairWord>& applied, const std::vector<uint64_t>& program = {}) {
-  std::vector<InstShape> shapes;
-  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
-  RunConfig config;
-  config.mode = mode & ~kModeRetest;
-  config.inst_sel = sel & h.all_inst_mask();
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  std::vector<MemModel*> pointers;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    copies[i].set_repair(applied[i]);
-    pointers.push_back(&copies[i]);
-  }
-  Pass p;
-  p.outcome = RefModel(shapes).run(config, pointers);
-  const int n = h.num_inst();
-  p.verdict.assign(n, RaVerdict::kNotRun);
-  p.merged.assign(n, RepairWord{});
-  std::vector<std::vector<RaRead>> reads(n);
-  for (const FailRecord& fail : p.outcome.fails) {
-    RaRead read;
-    read.row = (fail.bank << 16) | fail.row;
-    read.col = fail.col;
-    read.bits = fail.bits & Bits::ones(static_cast<int>(std::min<uint32_t>(shapes[fail.inst].width, 144)));
-    reads[fail.inst].push_back(read);
-  }
-  for (int i = 0; i < n; ++i) {
-    if (!((config.inst_sel >> i) & 1u) || p.outcome.err_code != 0) continue;
-    RaModel analysis(ra_shape_of(shapes[i]));
-    analysis.pass_start(applied[i]);
-    for (const RaRead& read : reads[i]) analysis.read(read);
-    analysis.seal();
-    p.verdict[i] = analysis.verdict();
-    p.merged[i] = analysis.word();
-  }
-  return p;
-}
-
-uint32_t verdict_field(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
 
 // BENCH
 // A harness from make_harness, the chain model beside it, and every cycle in which
@@ -819,7 +770,7 @@ void test_valid_after_program_and_retest() {
 
   // A clean run: PROGRAM has nothing to do and leaves the chain as it was
   std::vector<MemModel> copies = snapshot(h);
-  const Pass clean = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  const PassPrediction clean = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   bench.run(kMarchCm, sel, "clean run");
   bench.wait_analysis("clean run");
   check(fuse_command(kFuseProgram, "PROGRAM after a clean run") == kProgramNothing, "PROGRAM after a clean run did "
@@ -830,14 +781,14 @@ void test_valid_after_program_and_retest() {
   // A stuck cell: PROGRAM captures, programs the instance and leaves the words unapplied
   h.mem(inst).add_fault("<x/1> " + std::to_string(shape.pack(0, shape.rows / 2, 0)) + ":1");
   copies = snapshot(h);
-  const Pass repair = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  const PassPrediction repair = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   check(repair.verdict[inst] == RaVerdict::kRepairable, "model verdict of instance %d %s, the case needs repairable",
         inst, ra_verdict_name(repair.verdict[inst]));
   bench.run(kMarchCm, sel, "run with a stuck cell");
   bench.wait_analysis("run with a stuck cell");
   const size_t changes = bench.changes.size();
   check(fuse_command(kFuseProgram, "PROGRAM") == kProgramOk, "PROGRAM did not end ok");
-  bench.model.capture(true, repair.verdict, repair.merged);
+  bench.model.capture(true, repair.verdict, repair.word);
   check(bench.changes.size() == changes, "PROGRAM changed o_mem_repair");
   bench.check_status("after PROGRAM");
   bench.check_segments("segments after PROGRAM");
@@ -848,9 +799,9 @@ void test_valid_after_program_and_retest() {
   h.mem(inst).clear_faults();
   h.mem(inst).add_fault("<x/0> " + std::to_string(shape.pack(0, shape.rows / 3, 0)) + ":0");
   copies = snapshot(h);
-  const Pass test = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
-  bench.model.hand_over(test.verdict, test.merged);
-  const Pass retest = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  const PassPrediction test = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  bench.model.hand_over(test.verdict, test.word);
+  const PassPrediction retest = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   bench.run(kMarchCm | kModeRetest, sel, "retest run");
   bench.wait_analysis("retest run");
   bench.check_applied("after the retest run");
@@ -910,12 +861,12 @@ void test_capture_after_runs() {
   // Every instance of the selection
   bench.add_faults(sel, {0, 1, 1, 1, 2});
   std::vector<MemModel> copies = snapshot(h);
-  const Pass all = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  const PassPrediction all = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   bench.need_repairable(all.verdict, 2, "run over the selection");
   bench.run(kMarchCm, sel, "run over the selection");
   bench.wait_analysis("run over the selection");
   bench.check_verdicts(bench.verdicts(kRaVerdictLo), all.verdict, "run over the selection");
-  bench.capture(true, all.verdict, all.merged, "CAPTURE after the run over the selection");
+  bench.capture(true, all.verdict, all.word, "CAPTURE after the run over the selection");
   bench.check_segments("captured after the run over the selection");
   bench.update("UPDATE after the run over the selection");
 
@@ -925,10 +876,10 @@ void test_capture_after_runs() {
   bench.apply_random("second random words applied");
   bench.add_faults(sel, {1, 1, 2});
   copies = snapshot(h);
-  const Pass again = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  const PassPrediction again = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   std::vector<int> changed;
   for (int i = 0; i < n; ++i) {
-    if (again.verdict[i] == RaVerdict::kRepairable && !(again.merged[i] == bench.model.applied()[i])) {
+    if (again.verdict[i] == RaVerdict::kRepairable && !(again.word[i] == bench.model.applied()[i])) {
       changed.push_back(i);
     }
   }
@@ -937,14 +888,14 @@ void test_capture_after_runs() {
   uint32_t outside = 0;
   for (size_t k = 0; k < changed.size(); k += 2) outside |= 1u << changed[k];
   const uint32_t subset = sel & ~outside;
-  const Pass part = predict_pass(h, copies, kMarchCm, subset, bench.model.applied());
+  const PassPrediction part = predict_pass(h, copies, kMarchCm, subset, bench.model.applied());
   bench.run(kMarchCm, sel, "run over the selection again");
   bench.wait_analysis("run over the selection again");
   bench.check_verdicts(bench.verdicts(kRaVerdictLo), again.verdict, "run over the selection again");
   bench.run(kMarchCm, subset, "run over a subset");
   bench.wait_analysis("run over a subset");
   bench.check_verdicts(bench.verdicts(kRaVerdictLo), part.verdict, "run over a subset");
-  bench.capture(true, part.verdict, part.merged, "CAPTURE after the run over a subset");
+  bench.capture(true, part.verdict, part.word, "CAPTURE after the run over a subset");
   bench.check_segments("captured after the run over a subset");
   note("subset 0x%08x of 0x%08x, outside it instances 0x%08x hold another merged word", subset, sel, outside);
 
@@ -1023,7 +974,7 @@ void test_capture_without_analysis() {
   }
   h.mem(other).add_fault("<x/1> " + std::to_string(o.pack(0, other_row, 0)) + ":0");
   std::vector<MemModel> copies = snapshot(h);
-  const Pass p = predict_pass(h, copies, mode, sel, bench.model.applied(), program);
+  const PassPrediction p = predict_pass(h, copies, mode, sel, bench.model.applied(), program);
   check(p.verdict[other] == RaVerdict::kRepairable, "model verdict of instance %d %s, the case needs repairable",
         other, ra_verdict_name(p.verdict[other]));
 
@@ -1038,13 +989,13 @@ void test_capture_without_analysis() {
   const bool missed = (results[first].rdata & kRaValid) || (results[second].rdata & kRaValid);
   check(!missed && (results[first].rdata & 2u), "RA_STATUS 0x%x and 0x%x around the CAPTURE, the case needs a "
         "running search", results[first].rdata, results[second].rdata);
-  bench.model.capture(false, p.verdict, p.merged);
+  bench.model.capture(false, p.verdict, p.word);
   bench.wait_analysis("run with a long search");
   bench.check_segments("captured during the search");
   bench.check_verdicts(bench.verdicts(kRaVerdictLo), p.verdict, "run with a long search");
 
   // With valid analysis the same CAPTURE takes the merged word of the repairable instance
-  bench.capture(true, p.verdict, p.merged, "CAPTURE after the search");
+  bench.capture(true, p.verdict, p.word, "CAPTURE after the search");
   bench.check_segments("captured after the search");
 
   // ABORT in mid-run leaves RA_STATUS.valid at 0
@@ -1075,10 +1026,10 @@ void test_capture_after_retest() {
   bench.add_faults(sel, {0, 1, 1, 1, 2});
   std::vector<MemModel> copies = snapshot(h);
   const std::vector<RepairWord> before = bench.model.applied();
-  const Pass test = predict_pass(h, copies, kMarchCm, sel, before);
+  const PassPrediction test = predict_pass(h, copies, kMarchCm, sel, before);
   bench.need_repairable(test.verdict, 2, "test pass");
-  bench.model.hand_over(test.verdict, test.merged);
-  const Pass retest = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
+  bench.model.hand_over(test.verdict, test.word);
+  const PassPrediction retest = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   uint32_t differ = 0;
   for (int i = 0; i < n; ++i) {
     if (!(bench.model.applied()[i] == before[i])) differ |= 1u << i;
@@ -1098,7 +1049,7 @@ void test_capture_after_retest() {
   bench.check_status("after the retest run");
   bench.check_verdicts(bench.verdicts(kRaVerdictLo), test.verdict, "test pass");
   bench.check_verdicts(bench.verdicts(kRetestVerdictLo), retest.verdict, "retest pass");
-  bench.capture(true, retest.verdict, retest.merged, "CAPTURE after the retest run");
+  bench.capture(true, retest.verdict, retest.word, "CAPTURE after the retest run");
   bench.check_segments("captured after the retest run");
   bench.update("UPDATE after the retest run");
 }

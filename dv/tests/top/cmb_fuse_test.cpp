@@ -9,6 +9,7 @@
 
 #include "cmb_fuse_image.h"
 #include "cmb_harness.h"
+#include "cmb_repair_common.h"
 #include "cmb_test_common.h"
 
 using namespace cmb;
@@ -36,12 +37,6 @@ constexpr uint32_t kFsCorrupt = 1u << 3;
 constexpr uint32_t kFsInterrupted = 1u << 4;
 constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kFsVoid = 1u << 6;
-uint32_t attempts_of(uint32_t status) { return (status >> 8) & 0xF; }
-uint32_t result_of(uint32_t status) { return (status >> 12) & 0x7; }
-
-enum Result : uint32_t { kResNone, kResOk, kResNothing, kResNoRoom, kResVerify, kResCorrupt };
-
-constexpr uint32_t kRetryReset = 0x0303;  // FUSE_RETRY at reset
 
 std::string repair_text(const RepairWord& word) {
   const Bits packed = word.packed();
@@ -105,11 +100,7 @@ class Bench {
   bool refused(uint32_t addr, uint32_t data) { return write_refused(*h, Master::kApb, addr, data); }
 
   void timing(uint32_t sense, uint32_t pulse, uint32_t retry) {
-    wr(kFuseSense, sense);
-    wr(kFusePulse, pulse);
-    wr(kFuseRetry, retry);
-    fuse().sense_cycles = sense;
-    fuse().pulse_cycles = pulse;
+    set_fuse_timing(*h, sense, pulse, retry);
     sense_ = sense;
     retry_ = retry;
   }
@@ -359,40 +350,6 @@ class Bench {
 };
 
 // IMAGES
-
-RepairWord random_repair(const InstShape& shape, uint64_t& rng) {
-  RepairWord word;
-  bool enabled = false;
-  while (!enabled) {
-    for (uint32_t k = 0; k < shape.spare_rows; ++k) {
-      word.rows[k].en = splitmix(rng) & 1u;
-      const uint32_t bank = static_cast<uint32_t>(splitmix(rng) % shape.banks);
-      const uint32_t row = static_cast<uint32_t>(splitmix(rng) % shape.rows);
-      word.rows[k].addr = (bank << 16) | row;
-      enabled |= word.rows[k].en;
-    }
-    for (uint32_t k = 0; k < shape.spare_cols; ++k) {
-      word.cols[k].en = splitmix(rng) & 1u;
-      word.cols[k].bit = static_cast<uint32_t>(splitmix(rng) % shape.width);
-      enabled |= word.cols[k].en;
-    }
-  }
-  return word;
-}
-
-// One to three records in instance order
-std::vector<fuse::Record> random_segment(Harness& h, uint64_t& rng) {
-  const int count = 1 + static_cast<int>(splitmix(rng) % 3);
-  std::set<uint32_t> instances;
-  while (static_cast<int>(instances.size()) < count) {
-    instances.insert(static_cast<uint32_t>(splitmix(rng) % h.num_inst()));
-  }
-  std::vector<fuse::Record> records;
-  for (const uint32_t inst : instances)
-    records.push_back({inst, random_repair(h.shape(inst), rng)});
-  return records;
-}
-
 struct TestImage {
   fuse::Image image;
   std::vector<std::vector<fuse::Record>> segments;
@@ -406,21 +363,6 @@ TestImage random_image(Harness& h, int segments, uint64_t seed) {
     test.image.append(test.segments.back());
   }
   return test;
-}
-
-fuse::Array flipped(const fuse::Array& array, uint32_t word, const std::vector<int>& bits) {
-  fuse::Array result = array;
-  for (const int bit : bits) result[word] ^= uint64_t(1) << bit;
-  return result;
-}
-
-std::vector<int> distinct_bits(uint64_t& rng, int count) {
-  std::vector<int> bits;
-  while (static_cast<int>(bits.size()) < count) {
-    const int bit = static_cast<int>(splitmix(rng) % fuse::kWordBits);
-    if (std::find(bits.begin(), bits.end(), bit) == bits.end()) bits.push_back(bit);
-  }
-  return bits;
 }
 
 // The four flips of data bit j and its three check bits form a codeword

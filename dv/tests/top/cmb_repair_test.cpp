@@ -11,6 +11,7 @@
 #include "cmb_harness.h"
 #include "cmb_ra_model.h"
 #include "cmb_ref_model.h"
+#include "cmb_repair_common.h"
 #include "cmb_test_common.h"
 
 using namespace cmb;
@@ -18,29 +19,12 @@ using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kRetestVerdictLo = 0x063;
-constexpr uint32_t kRetestVerdictHi = 0x064;
-constexpr uint32_t kChainStatus = 0x071;
-constexpr uint32_t kChainInst = 0x072;
-constexpr uint32_t kChainWord = 0x074;
-
 // FIELDS
-constexpr uint32_t kRaValid = 1u << 0;
 constexpr uint32_t kRaSearching = 1u << 1;
-constexpr uint32_t kRaRetest = 1u << 2;
-constexpr uint32_t kShift = 1u << 1;
-constexpr uint32_t kUpdate = 1u << 2;
-constexpr uint32_t kReplace = 1u << 3;
-constexpr uint32_t kChBusy = 1u << 0;
-constexpr uint32_t kChWindow = 1u << 1;
-constexpr uint32_t kChCaptured = 1u << 2;
-constexpr uint32_t kChValid = 1u << 3;
 
 constexpr uint32_t kModeMarchCm = 1;         // one built-in algorithm, March C-
 constexpr uint32_t kModeBuiltinSet = 0;      // the whole built-in set
 constexpr uint32_t kModeUcode = 2;           // microcode store
-constexpr uint32_t kModeRetest = 1u << 16;   // repair and retest
 
 class Random {
  public:
@@ -53,36 +37,7 @@ class Random {
   uint64_t state_;
 };
 
-// REPAIR WORD HELPERS
-std::string text_of(const RepairWord& word) {
-  std::string text;
-  char item[48];
-  for (int k = 0; k < 4; ++k) {
-    if (!word.rows[k].en && word.rows[k].addr == 0) continue;
-    std::snprintf(item, sizeof(item), "%sR%d=%s%x.%u", text.empty() ? "" : " ", k,
-                  word.rows[k].en ? "" : "off:", word.rows[k].addr >> 16, word.rows[k].addr & 0xFFFF);
-    text += item;
-  }
-  for (int k = 0; k < 2; ++k) {
-    if (!word.cols[k].en && word.cols[k].bit == 0) continue;
-    std::snprintf(item, sizeof(item), "%sC%d=%sb%u", text.empty() ? "" : " ", k,
-                  word.cols[k].en ? "" : "off:", word.cols[k].bit);
-    text += item;
-  }
-  return text.empty() ? "none" : text;
-}
-
-// Field compare, cheap enough for a check on every edge
-bool same_word(const RepairWord& a, const RepairWord& b) {
-  for (int k = 0; k < 4; ++k)
-    if (a.rows[k].en != b.rows[k].en || a.rows[k].addr != b.rows[k].addr) return false;
-  for (int k = 0; k < 2; ++k)
-    if (a.cols[k].en != b.cols[k].en || a.cols[k].bit != b.cols[k].bit) return false;
-  return true;
-}
-
-uint32_t verdict_field(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
-
+// REPAIR WORDS
 // Legal word with random spares of the instance enabled
 RepairWord random_word(const InstShape& shape, Random& random) {
   RepairWord word;
@@ -175,63 +130,6 @@ FaultMap random_map(Harness& h, Random& random) {
   return map;
 }
 
-// MODEL
-// The reference model runs the pass on copies of the memories with the applied
-// repair, and the analysis model takes the failing reads of each instance in order.
-struct PassPrediction {
-  RunOutcome outcome;
-  std::vector<RaVerdict> verdict;
-  std::vector<RepairWord> word;              // merged word, zero when not run
-  std::vector<std::vector<RaCell>> cells;    // distinct failing cells of the pass
-  std::vector<RepairWord> captured;          // what CAPTURE loads after this pass
-};
-
-PassPrediction predict_pass(Harness& h, std::vector<MemModel>& copies, uint32_t mode, uint32_t sel,
-                            const std::vector<RepairWord>& applied,
-                            const std::vector<uint64_t>& program = {}) {
-  std::vector<InstShape> shapes;
-  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
-  RunConfig config;
-  config.mode = mode & ~kModeRetest;
-  config.inst_sel = sel & h.all_inst_mask();
-  for (size_t k = 0; k < program.size() && k < config.ucode.size(); ++k) config.ucode[k] = program[k];
-  std::vector<MemModel*> pointers;
-  for (int i = 0; i < h.num_inst(); ++i) {
-    copies[i].set_repair(applied[i]);
-    pointers.push_back(&copies[i]);
-  }
-  RefModel model(shapes);
-  PassPrediction p;
-  p.outcome = model.run(config, pointers);
-
-  const int n = h.num_inst();
-  p.verdict.assign(n, RaVerdict::kNotRun);
-  p.word.assign(n, RepairWord{});
-  p.cells.assign(n, {});
-  p.captured = applied;
-  std::vector<std::vector<RaRead>> reads(n);
-  for (const FailRecord& fail : p.outcome.fails) {
-    RaRead read;
-    read.row = (fail.bank << 16) | fail.row;
-    read.col = fail.col;
-    read.bits = fail.bits & Bits::ones(static_cast<int>(std::min<uint32_t>(shapes[fail.inst].width, 144)));
-    reads[fail.inst].push_back(read);
-  }
-  for (int i = 0; i < n; ++i) {
-    if (!((config.inst_sel >> i) & 1u) || p.outcome.err_code != 0) continue;
-    RaModel ra(ra_shape_of(shapes[i]));
-    ra.pass_start(applied[i]);
-    for (const RaRead& read : reads[i]) ra.read(read);
-    ra.seal();
-    p.verdict[i] = ra.verdict();
-    p.word[i] = ra.word();
-    p.cells[i] = ra_cells_of(reads[i]);
-    if (p.verdict[i] == RaVerdict::kClean
-        || p.verdict[i] == RaVerdict::kRepairable) p.captured[i] = p.word[i];
-  }
-  return p;
-}
-
 // BENCH
 // A default-build harness with a watchdog, assertion counting and a record of every
 // cycle in which any o_mem_repair changed, with the instances that changed in it.
@@ -243,11 +141,7 @@ class Bench {
     add_watchdog(harness, &watchdog_);
     last_.resize(harness.num_inst());
     harness.add_monitor([this](Harness& edge) {
-      uint32_t changed = 0;
-      for (int i = 0; i < edge.num_inst(); ++i) {
-        if (!same_word(edge.mem_port(i).repair, last_[i])) changed |= 1u << i;
-        last_[i] = edge.mem_port(i).repair;
-      }
+      const uint32_t changed = changed_instances(edge, last_);
       if (changed) changes.push_back({edge.cycle(), changed});
       done_rises += (edge.done() && !done_last_) ? 1 : 0;
       done_last_ = edge.done();
@@ -282,13 +176,7 @@ class Bench {
   }
 
   // APB write that returns the cycle in which PREADY was sampled, or 0 when refused
-  uint64_t apb_write_at(uint32_t addr, uint32_t data) {
-    const size_t index = h->apb().post({true, addr, data});
-    h->apb().wait_idle();
-    const ApbBfm::Transfer& transfer = h->apb().results()[index];
-    if (!transfer.done || transfer.slverr || transfer.timeout) return 0;
-    return transfer.end_cycle;
-  }
+  uint64_t apb_write_at(uint32_t addr, uint32_t data) { return apb_write_cycle(*h, addr, data); }
 
   void wait_fuse_idle() {
     for (int k = 0; k < 400; ++k) {
@@ -300,23 +188,9 @@ class Bench {
   }
 
   // Polls CHAIN_STATUS over APB until busy falls, returns the cycle of the first idle read
-  uint64_t wait_chain_idle(uint64_t limit = 20000) {
-    const uint64_t end = h->cycle() + limit;
-    while (h->cycle() < end) {
-      const size_t index = h->apb().post({false, kChainStatus});
-      h->apb().wait_idle();
-      const ApbBfm::Transfer& transfer = h->apb().results()[index];
-      if (transfer.done && !transfer.slverr && !(transfer.rdata & kChBusy)) return transfer.end_cycle;
-    }
-    check(false, "CHAIN_STATUS.busy still set after %llu cycles", (unsigned long long)limit);
-    return 0;
-  }
+  uint64_t wait_chain_idle(uint64_t limit = 20000) { return poll_chain_idle(*h, limit); }
 
-  std::vector<MemModel> snapshot() {
-    std::vector<MemModel> copies;
-    for (int i = 0; i < h->num_inst(); ++i) copies.push_back(h->mem(i));
-    return copies;
-  }
+  std::vector<MemModel> snapshot() { return cmb::test::snapshot(*h); }
 
   void clear_faults() {
     for (int i = 0; i < h->num_inst(); ++i) h->mem(i).clear_faults();
@@ -344,10 +218,10 @@ class Bench {
     const size_t before = changes.size();
     uint64_t accepted = 0;
     if (via == Master::kApb) {
-      accepted = apb_write_at(kChainCtrl, kUpdate);
+      accepted = apb_write_at(kChainCtrl, kChainUpdate);
       check(accepted != 0, "%s: UPDATE refused", when.c_str());
     } else {
-      wr(kChainCtrl, kUpdate, Master::kTap);
+      wr(kChainCtrl, kChainUpdate, Master::kTap);
     }
     h->clock(8);
     wait_chain_idle();
@@ -376,7 +250,7 @@ class Bench {
   // SHIFT of one instance, returns the window
   RepairWord shift_window(uint32_t inst, Master via = Master::kApb) {
     wr(kChainInst, inst, via);
-    wr(kChainCtrl, kShift, via);
+    wr(kChainCtrl, kChainShift, via);
     h->clock(2);
     wait_chain_idle();
     std::array<uint32_t, 3> words{};
@@ -695,10 +569,10 @@ void ra_batch(uint64_t seed, int maps, Tally& tally, bool builtin_set) {
     check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "%s: CAPTURE refused", tag.c_str());
     bench.wait_chain_idle();
     const uint32_t chain = bench.rd(kChainStatus);
-    check(chain == (kChCaptured | kChValid), "%s: CHAIN_STATUS 0x%x after CAPTURE, expected captured and valid",
+    check(chain == (kChainCaptured | kChainValid), "%s: CHAIN_STATUS 0x%x after CAPTURE, expected captured and valid",
           tag.c_str(), chain);
     bench.update(segments, tag, via);
-    check(bench.rd(kChainStatus) == kChValid, "%s: CHAIN_STATUS 0x%x after UPDATE, expected valid only", tag.c_str(),
+    check(bench.rd(kChainStatus) == kChainValid, "%s: CHAIN_STATUS 0x%x after UPDATE, expected valid only", tag.c_str(),
           bench.rd(kChainStatus));
     tally.maps++;
   }
@@ -800,11 +674,11 @@ void test_chain_commands() {
   // without valid analysis and every instance takes its applied word.
   check(bench.rd(kRaStatus) == 0, "RA_STATUS not 0 after reset");
   check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS not 0 after reset");
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted while CHAIN_STATUS.valid is 0");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted while CHAIN_STATUS.valid is 0");
   check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS changed by a refused UPDATE");
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE refused while RA_STATUS.valid is 0");
   bench.wait_chain_idle();
-  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS 0x%x after CAPTURE without analysis",
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "CHAIN_STATUS 0x%x after CAPTURE without analysis",
         bench.rd(kChainStatus));
   for (int i = 0; i < n; ++i) {
     const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
@@ -812,7 +686,7 @@ void test_chain_commands() {
           text_of(window).c_str(), text_of(bench.applied[i]).c_str());
   }
   bench.update(bench.applied, "UPDATE after CAPTURE without analysis");
-  const uint32_t idle_status = kChValid | kChWindow;
+  const uint32_t idle_status = kChainValid | kChainWindow;
   check(bench.rd(kChainStatus) == idle_status, "CHAIN_STATUS 0x%x after UPDATE", bench.rd(kChainStatus));
 
   Analyzed a = analyze_map(bench, random);
@@ -834,19 +708,19 @@ void test_chain_commands() {
   const uint64_t capture_idle = bench.wait_chain_idle();
   check(capture_idle - capture_at <= chain::kCaptureBusy + 4, "CAPTURE busy until %llu cycles after the write",
         (unsigned long long)(capture_idle - capture_at));
-  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS after CAPTURE not captured and valid");
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "CHAIN_STATUS after CAPTURE not captured and valid");
 
   // SHIFT of every instance, with the busy time measured by back-to-back APB polls
   uint64_t longest = 0;
   uint64_t shortest = ~0ull;
   for (int i = 0; i < n; ++i) {
     bench.wr(kChainInst, static_cast<uint32_t>(i));
-    check(!(bench.rd(kChainStatus) & kChWindow), "window bit set after a CHAIN_INST write");
-    const uint64_t accepted = bench.apb_write_at(kChainCtrl, kShift);
+    check(!(bench.rd(kChainStatus) & kChainWindow), "window bit set after a CHAIN_INST write");
+    const uint64_t accepted = bench.apb_write_at(kChainCtrl, kChainShift);
     check(accepted != 0, "SHIFT of instance %d refused", i);
     // Refusals while the chain is busy
     if (i == 0) {
-      for (uint32_t command : {kCapture, kShift, kUpdate, kReplace})
+      for (uint32_t command : {kCapture, kChainShift, kChainUpdate, kChainReplace})
         check(bench.refused(kChainCtrl, command), "chain command 0x%x accepted during SHIFT", command);
       check(bench.refused(kChainInst, 3), "CHAIN_INST write accepted during SHIFT");
       for (uint32_t w = 0; w < 3; ++w)
@@ -857,7 +731,7 @@ void test_chain_commands() {
     const uint64_t idle = bench.wait_chain_idle();
     longest = std::max(longest, idle - accepted);
     shortest = std::min(shortest, idle - accepted);
-    check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid),
+    check(bench.rd(kChainStatus) == (kChainCaptured | kChainWindow | kChainValid),
           "CHAIN_STATUS after SHIFT of %d not captured+window+valid", i);
     std::array<uint32_t, 3> words{};
     for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kChainWord + w);
@@ -878,12 +752,12 @@ void test_chain_commands() {
       bench.rd(kChainWord + 2)};
   for (uint32_t inst : {static_cast<uint32_t>(n), 31u}) {
     bench.wr(kChainInst, inst);
-    bench.wr(kChainCtrl, kShift);
+    bench.wr(kChainCtrl, kChainShift);
     bench.wait_chain_idle();
-    check(!(bench.rd(kChainStatus) & kChWindow), "window bit set after SHIFT of instance %u", inst);
+    check(!(bench.rd(kChainStatus) & kChainWindow), "window bit set after SHIFT of instance %u", inst);
     for (uint32_t w = 0; w < 3; ++w)
       check(bench.rd(kChainWord + w) == before[w], "window word %u changed by SHIFT of instance %u", w, inst);
-    bench.wr(kChainCtrl, kReplace);
+    bench.wr(kChainCtrl, kChainReplace);
     bench.wait_chain_idle();
   }
 
@@ -896,13 +770,13 @@ void test_chain_commands() {
   bench.wr(kChainInst, static_cast<uint32_t>(target));
   const auto replacement_words = words_of(replacement);
   for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
-  check(!(bench.rd(kChainStatus) & kChWindow), "window bit set after window writes");
-  const uint64_t replace_at = bench.apb_write_at(kChainCtrl, kReplace);
+  check(!(bench.rd(kChainStatus) & kChainWindow), "window bit set after window writes");
+  const uint64_t replace_at = bench.apb_write_at(kChainCtrl, kChainReplace);
   check(replace_at != 0, "REPLACE refused");
   const uint64_t replace_idle = bench.wait_chain_idle();
   check(replace_idle - replace_at <= shift_limit + 6, "REPLACE busy %llu cycles, limit %u",
         (unsigned long long)(replace_idle - replace_at), shift_limit);
-  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid),
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainWindow | kChainValid),
       "CHAIN_STATUS after REPLACE not captured+window+valid");
   for (uint32_t w = 0; w < 3; ++w)
     check(bench.rd(kChainWord + w) == replacement_words[w], "REPLACE changed window word %u", w);
@@ -915,18 +789,18 @@ void test_chain_commands() {
   }
 
   // CAPTURE clears the window bit
-  check(bench.rd(kChainStatus) & kChWindow, "window bit clear after SHIFT");
+  check(bench.rd(kChainStatus) & kChainWindow, "window bit clear after SHIFT");
   bench.wr(kChainCtrl, kCapture);
   bench.wait_chain_idle();
-  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CAPTURE left the window bit set");
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "CAPTURE left the window bit set");
   bench.wr(kChainInst, static_cast<uint32_t>(target));
   for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
-  bench.wr(kChainCtrl, kReplace);
+  bench.wr(kChainCtrl, kChainReplace);
   bench.wait_chain_idle();
 
   // UPDATE applies every segment in one cycle
   bench.update(segments, "UPDATE after REPLACE");
-  check(bench.rd(kChainStatus) == (kChWindow | kChValid), "CHAIN_STATUS after UPDATE 0x%x, expected window and "
+  check(bench.rd(kChainStatus) == (kChainWindow | kChainValid), "CHAIN_STATUS after UPDATE 0x%x, expected window and "
         "valid", bench.rd(kChainStatus));
 
   // Chain commands refused while a run is busy
@@ -934,17 +808,17 @@ void test_chain_commands() {
   bench.wr(kMode, kModeMarchCm);
   check(bench.apb_write_at(kCtrl, kStart) != 0, "START refused");
   const size_t changes_run = bench.changes.size();
-  for (uint32_t command : {kCapture, kShift, kUpdate, kReplace})
+  for (uint32_t command : {kCapture, kChainShift, kChainUpdate, kChainReplace})
     check(bench.refused(kChainCtrl, command), "chain command 0x%x accepted while a run is busy", command);
   check(h.busy(), "run ended before the refusals were checked");
-  check(bench.rd(kChainStatus) == (kChWindow | kChValid), "CHAIN_STATUS changed by refused commands in a run");
+  check(bench.rd(kChainStatus) == (kChainWindow | kChainValid), "CHAIN_STATUS changed by refused commands in a run");
 
   // Window and CHAIN_INST writes are performed during a run and clear the window bit
   bench.wr(kChainInst, 5);
   bench.wr(kChainWord, 0xABCD1234u);
   check(bench.rd(kChainInst) == 5 && bench.rd(kChainWord) == 0xABCD1234u,
       "window writes in a run not performed");
-  check(bench.rd(kChainStatus) == kChValid, "CHAIN_STATUS 0x%x after window writes in a run",
+  check(bench.rd(kChainStatus) == kChainValid, "CHAIN_STATUS 0x%x after window writes in a run",
       bench.rd(kChainStatus));
   check(h.busy(), "run ended before the window writes were checked");
   bench.wr(kCtrl, kAbort);
@@ -977,12 +851,12 @@ void test_chain_core_reset() {
   const auto replacement_words = words_of(replacement);
   bench.wr(kChainInst, static_cast<uint32_t>(target));
   for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
-  bench.wr(kChainCtrl, kReplace);
+  bench.wr(kChainCtrl, kChainReplace);
   bench.wait_chain_idle();
   bench.wr(kChainInst, 2);
 
   const size_t changes = bench.changes.size();
-  const uint64_t accepted = bench.apb_write_at(kChainCtrl, kShift);
+  const uint64_t accepted = bench.apb_write_at(kChainCtrl, kChainShift);
   check(accepted != 0, "SHIFT refused");
   h.clock(300);
   h.set_rst_n(false);
@@ -995,18 +869,18 @@ void test_chain_core_reset() {
   bench.check_applied("after core reset");
   check(bench.rd(kChainStatus) == 0, "CHAIN_STATUS not 0 after core reset");
   check(bench.rd(kRaStatus) == 0, "RA_STATUS not 0 after core reset");
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after core reset");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted after core reset");
   for (int i = 0; i < n; ++i) {
     const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
     check(window == RepairWord{}, "segment %d after core reset %s, expected 0", i, text_of(window).c_str());
   }
-  check(bench.refused(kChainCtrl, kUpdate), "UPDATE accepted after SHIFTs that followed a core reset");
+  check(bench.refused(kChainCtrl, kChainUpdate), "UPDATE accepted after SHIFTs that followed a core reset");
   check(bench.changes.size() == changes, "o_mem_repair changed by SHIFTs after the core reset");
 
   // CAPTURE without valid analysis rebuilds the chain from the applied words
   check(bench.apb_write_at(kChainCtrl, kCapture) != 0, "CAPTURE after core reset refused");
   bench.wait_chain_idle();
-  check(bench.rd(kChainStatus) == (kChCaptured | kChValid), "CHAIN_STATUS 0x%x after CAPTURE",
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "CHAIN_STATUS 0x%x after CAPTURE",
         bench.rd(kChainStatus));
   for (int i = 0; i < n; ++i) {
     const RepairWord window = bench.shift_window(static_cast<uint32_t>(i));
@@ -1029,7 +903,7 @@ void test_chain_tap_reset() {
 
   // SHIFT started over APB, i_trst_n pulsed while it runs
   bench.wr(kChainInst, 1);
-  const uint64_t accepted = bench.apb_write_at(kChainCtrl, kShift);
+  const uint64_t accepted = bench.apb_write_at(kChainCtrl, kChainShift);
   check(accepted != 0, "SHIFT refused");
   h.clock(200);
   h.set_trst_n(false);
@@ -1038,7 +912,7 @@ void test_chain_tap_reset() {
   const uint64_t idle = bench.wait_chain_idle();
   check(idle - accepted <= chain::rotation_busy(chain_length(h)) + 6, "SHIFT took %llu cycles",
         (unsigned long long)(idle - accepted));
-  check(bench.rd(kChainStatus) == (kChCaptured | kChWindow | kChValid), "CHAIN_STATUS after SHIFT with a TAP reset");
+  check(bench.rd(kChainStatus) == (kChainCaptured | kChainWindow | kChainValid), "CHAIN_STATUS after SHIFT with a TAP reset");
   std::array<uint32_t, 3> words{};
   for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kChainWord + w);
   check(word_from(words) == a.p.captured[1], "window after SHIFT with a TAP reset %s, expected %s",
@@ -1047,7 +921,7 @@ void test_chain_tap_reset() {
 
   // SHIFT launched over TAP, then i_trst_n right after Update-DR
   bench.wr(kChainInst, 4, Master::kTap);
-  h.tap().launch(true, kChainCtrl, kShift);
+  h.tap().launch(true, kChainCtrl, kChainShift);
   h.set_trst_n(false);
   h.clock(20);
   h.set_trst_n(true);
@@ -1061,7 +935,7 @@ void test_chain_tap_reset() {
   bench.wait_chain_idle();
   const uint32_t chain = bench.rd(kChainStatus);
   for (uint32_t w = 0; w < 3; ++w) words[w] = bench.rd(kChainWord + w);
-  if (chain & kChWindow) {
+  if (chain & kChainWindow) {
     check(word_from(words) == a.p.captured[4], "window after the interrupted TAP SHIFT %s, expected %s",
           text_of(word_from(words)).c_str(), text_of(a.p.captured[4]).c_str());
     note("the SHIFT launched before the TAP reset was performed");
@@ -1098,13 +972,13 @@ void test_chain_fuse_busy() {
   h.set_por_n(true);
   bench.applied.assign(h.num_inst(), RepairWord{});
   // First cycle after the release: the load starts, chain commands are refused
-  const size_t index = h.apb().post({true, kChainCtrl, kUpdate});
+  const size_t index = h.apb().post({true, kChainCtrl, kChainUpdate});
   h.apb().wait_idle();
   const ApbBfm::Transfer transfer = h.apb().results()[index];
   check(transfer.done && transfer.slverr, "UPDATE in the first cycle after i_por_n not refused");
   uint32_t status = bench.rd(kStatus);
   if (status & kStFuseBusy) {
-    for (uint32_t command : {kCapture, kShift, kUpdate, kReplace})
+    for (uint32_t command : {kCapture, kChainShift, kChainUpdate, kChainReplace})
       check(bench.refused(kChainCtrl, command), "chain command 0x%x accepted during the power-on load",
           command);
     status = bench.rd(kStatus);
@@ -1120,21 +994,10 @@ void test_chain_fuse_busy() {
 
 // RETEST
 // MODE.retest = 1: test pass, analysis, CAPTURE and UPDATE, retest pass seeded with
-// the words just applied. Returns the test pass and retest pass predictions.
-struct RetestPrediction {
-  PassPrediction test;
-  PassPrediction retest;
-  std::vector<RepairWord> seed;
-};
-
+// the words just applied
 RetestPrediction predict_retest(Bench& bench, uint32_t mode, uint32_t sel,
     const std::vector<uint64_t>& program = {}) {
-  RetestPrediction r;
-  std::vector<MemModel> copies = bench.snapshot();
-  r.seed = bench.applied;
-  r.test = predict_pass(*bench.h, copies, mode, sel, r.seed, program);
-  r.retest = predict_pass(*bench.h, copies, mode, sel, r.test.captured, program);
-  return r;
+  return cmb::test::predict_retest(*bench.h, make_config(*bench.h, mode, sel, program), bench.applied);
 }
 
 void check_retest_run(Bench& bench, const RetestPrediction& r, uint32_t mode, uint32_t sel, Master via,
@@ -1187,7 +1050,7 @@ void check_retest_run(Bench& bench, const RetestPrediction& r, uint32_t mode, ui
   check_pass(bench, r.retest, r.test.captured, ra.retest_lo, tag + " retest pass");
   check_words(bench, r.retest, r.test.captured, ra, tag + " retest pass");
   check_fields_past(ra, h.num_inst(), tag);
-  check(ra.chain_status == kChValid, "%s: CHAIN_STATUS 0x%x after the retest run, expected valid only", tag.c_str(),
+  check(ra.chain_status == kChainValid, "%s: CHAIN_STATUS 0x%x after the retest run, expected valid only", tag.c_str(),
         ra.chain_status);
 }
 
@@ -1476,7 +1339,7 @@ void test_resets() {
   h.apb().post({false, kRaVerdictLo});
   h.apb().post({false, kChainStatus});
   h.apb().post({false, kStatus});
-  h.apb().post({true, kChainCtrl, kUpdate});
+  h.apb().post({true, kChainCtrl, kChainUpdate});
   h.apb().post({false, kRepairWord + 4});
   h.apb().post({true, kChainCtrl, kCapture});
   h.apb().wait_idle();

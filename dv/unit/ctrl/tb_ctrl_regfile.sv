@@ -317,6 +317,29 @@ module tb_ctrl_regfile;
     penable = 1'b0;
   endtask
 
+  // Setup phase of an APB write in the current cycle
+  task automatic apb_write_setup(input logic [11:0] addr, input logic [31:0] wdata);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = 4'hF;
+  endtask
+
+  // Access phase already open: waits for PREADY, returns PSLVERR and ends the transfer
+  task automatic apb_complete(output bit slverr);
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
+    slverr = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   // The first reset is a power-on reset, later ones are core resets alone.
   task automatic do_reset();
     @(negedge clk);
@@ -698,12 +721,7 @@ module tb_ctrl_regfile;
     begin
       automatic int ready_in_reset = 0;
       @(negedge clk);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 12'h014;
-      pwdata = 32'h6;
-      pstrb = 4'hF;
+      apb_write_setup(12'h014, 32'h6);
       rst_n = 1'b0;
       @(negedge clk);
       penable = 1'b1;
@@ -714,59 +732,30 @@ module tb_ctrl_regfile;
       end
       check(ready_in_reset == 0, "PREADY low while in reset");
       rst_n = 1'b1;
-      #1;
-      while (!pready) begin
-        @(negedge clk);
-        #1;
-      end
-      check(!pslverr, "transfer whose access phase opened inside the reset completes");
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
+      apb_complete(err);
+      check(!err, "transfer whose access phase opened inside the reset completes");
       check(p_inst_sel == N'(6), "transfer whose access phase opened inside the reset writes");
       // access phase already open when the reset arrives
       @(negedge clk);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 12'h014;
-      pwdata = 32'h5;
+      apb_write_setup(12'h014, 32'h5);
       @(negedge clk);
       penable = 1'b1;
       rst_n   = 1'b0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
-      #1;
-      while (!pready) begin
-        @(negedge clk);
-        #1;
-      end
-      check(pslverr, "transfer that met the reset ends with PSLVERR");
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
+      apb_complete(err);
+      check(err, "transfer that met the reset ends with PSLVERR");
       check(p_inst_sel == '1, "nothing written by the transfer that met the reset");
       // access in the first cycle after a reset ends
       @(negedge clk);
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       rst_n = 1'b1;
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 12'h014;
-      pwdata = 32'h2;
+      apb_write_setup(12'h014, 32'h2);
       @(negedge clk);
       penable = 1'b1;
-      #1;
-      while (!pready) begin
-        @(negedge clk);
-        #1;
-      end
-      check(!pslverr, "first access after reset completes");
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
+      apb_complete(err);
+      check(!err, "first access after reset completes");
       check(p_inst_sel == N'(2), "first access after reset writes");
     end
     end_case();

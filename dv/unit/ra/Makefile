@@ -11,7 +11,7 @@ LOGS      ?= model warnings ra
 RTL := $(addprefix $(ROOT)/,$(filter rtl/pkg/% rtl/prim/%,$(shell cat $(ROOT)/rtl/cmb_default.f))) \
        $(wildcard $(ROOT)/rtl/repair/cmb_ra*.sv)
 MODEL_SRC := $(ROOT)/dv/model/cmb_mem_model.cpp $(ROOT)/dv/model/cmb_ra_model.cpp
-MODEL_HDR := $(ROOT)/dv/model/cmb_mem_model.h $(ROOT)/dv/model/cmb_ra_model.h
+MODEL_HDR := $(ROOT)/dv/model/cmb_mem_model.h $(ROOT)/dv/model/cmb_ra_model.h $(abspath cmb_ra_test_common.h)
 TB_DIR    := $(abspath .)
 
 # Warnings do not stop the build, because the lanes cover spare configurations

@@ -5,35 +5,12 @@
 #include <vector>
 
 #include "cmb_ra_model.h"
+#include "cmb_ra_test_common.h"
 
 using namespace cmb;
+using namespace cmb::ra_test;
 
 namespace {
-
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string& name, const std::string& detail = "") {
-  if (ok) {
-    passed++;
-    std::printf("PASS %s\n", name.c_str());
-  } else {
-    failed++;
-    std::printf("FAIL %s%s%s\n", name.c_str(), detail.empty() ? "" : "  ", detail.c_str());
-  }
-}
-
-struct Rng {
-  uint64_t state;
-  explicit Rng(uint64_t seed) : state(seed) {}
-  uint64_t next() {
-    uint64_t z = (state += 0x9E3779B97F4A7C15ull);
-    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-    return z ^ (z >> 31);
-  }
-  uint32_t below(uint32_t n) { return n ? static_cast<uint32_t>(next() % n) : 0; }
-};
 
 RaCell cell(uint32_t row, uint32_t bit, uint32_t col = 0) { return RaCell{row, col, bit}; }
 

@@ -724,6 +724,25 @@ module cmb_seq_tb;
   slot_t cmp_stream[$];
   int unsigned ref_cycles;
 
+  // One element repeated 1001 times, 1 + 2 * 1001 + 1 steps per group
+  task automatic load_repeat_program();
+    clear_prog();
+    prog[0] = repb(1000);
+    prog[1] = el(0, 0, 0, 0, "w0");
+    prog[2] = repe();
+    prog[3] = fin();
+    load_prog();
+  endtask
+
+  // A run that must repeat the reference stream slot for slot and take as many cycles
+  task automatic rerun_against_reference(input string reference);
+    do_run();
+    compact(cmp_stream);
+    check(cmp_stream == ref_stream, {"slot stream differs from ", reference});
+    check(run_cycles == ref_cycles, $sformatf(
+          "cycles %0d, %s %0d", run_cycles, reference, ref_cycles));
+  endtask
+
   initial begin
     rst_n         = 1'b0;
     start         = 1'b0;
@@ -945,12 +964,7 @@ module cmb_seq_tb;
     load_prog();
     run_and_check("err_pc_loop_body_past_store", SRC_UCODE);
 
-    clear_prog();
-    prog[0] = repb(1000);
-    prog[1] = el(0, 0, 0, 0, "w0");
-    prog[2] = repe();
-    prog[3] = fin();
-    load_prog();
+    load_repeat_program();
     set_groups(2, 2, 1, 2, 1);
     run_and_check("err_step_budget", SRC_UCODE, ALG_MARCH_CM, 20);
     run_and_check("budget_exact", SRC_UCODE, ALG_MARCH_CM, 2 + 2 * 1001);
@@ -1010,13 +1024,7 @@ module cmb_seq_tb;
     end_case();
 
     // PER-GROUP STATE
-    // One group of this program takes 1 + 2 * 1001 + 1 steps.
-    clear_prog();
-    prog[0] = repb(1000);
-    prog[1] = el(0, 0, 0, 0, "w0");
-    prog[2] = repe();
-    prog[3] = fin();
-    load_prog();
+    load_repeat_program();
     set_groups(1, 2, 1);
     begin_case("budget_one_group_reference");
     run_against_model(SRC_UCODE, ALG_MARCH_CM, STEP_BUDGET_RESET);
@@ -1142,11 +1150,7 @@ module cmb_seq_tb;
       end_case();
 
       begin_case($sformatf("restart_after_abort_%0d", at));
-      do_run();
-      compact(cmp_stream);
-      check(cmp_stream == ref_stream, "slot stream differs from the first run");
-      check(run_cycles == ref_cycles, $sformatf("cycles %0d, first run %0d", run_cycles, ref_cycles
-            ));
+      rerun_against_reference("the first run");
       check(!run_aborted && run_err == ERR_NONE, "status");
       end_case();
     end
@@ -1160,10 +1164,7 @@ module cmb_seq_tb;
     do_run();
     check(run_err == ERR_STACK_UNDERFLOW, "error run");
     mode.src = SRC_BUILTIN_SET;
-    do_run();
-    compact(cmp_stream);
-    check(cmp_stream == ref_stream, "slot stream differs from the first run");
-    check(run_cycles == ref_cycles, $sformatf("cycles %0d, first run %0d", run_cycles, ref_cycles));
+    rerun_against_reference("the first run");
     check(run_err == ERR_NONE, "error code not cleared");
     end_case();
 
@@ -1240,10 +1241,7 @@ module cmb_seq_tb;
     repeat (2) @(negedge clk);
     check(!busy && slot == SLOT_IDLE && !done_pulse, "reset did not stop the run");
     rst_n = 1'b1;
-    do_run();
-    compact(cmp_stream);
-    check(cmp_stream == ref_stream, "slot stream differs from a run after power-up");
-    check(run_cycles == ref_cycles, $sformatf("cycles %0d, reference %0d", run_cycles, ref_cycles));
+    rerun_against_reference("the reference run after power-up");
     end_case();
 
     // MARCH C- TARGET

@@ -638,6 +638,15 @@ module tb_tap;
                 "first capture after TAP reset %s", rsp_str(rsp)));
   endtask
 
+  // Ends a watch that began before the reset: 100 more TCK without a request, and
+  // no access repeated
+  task automatic expect_quiet(input int count, input string after);
+    idle(100);
+    watch_no_req = 1'b0;
+    expect_that(req_violations == 0, {"request raised after ", after});
+    expect_that(perf_log.size() == count, {"request repeated after ", after});
+  endtask
+
   task automatic test_dr7_tap_reset(input bit use_trst);
     bit [9:0] addr;
     int       count;
@@ -654,10 +663,7 @@ module tb_tap;
       tms_reset();
       clock_tms(1'b1);
     end
-    idle(100);
-    watch_no_req = 1'b0;
-    expect_that(req_violations == 0, "request raised by TAP reset");
-    expect_that(perf_log.size() == count, "request repeated after TAP reset");
+    expect_quiet(count, "TAP reset");
     expect_after_tap_reset();
     idle(50);
     expect_that(perf_log.size() == count, "request repeated after poll");
@@ -683,10 +689,7 @@ module tb_tap;
     core_rst_raw_n = 1'b1;
     #(4 * CLK_HALF);
     watch_no_req = 1'b1;
-    idle(100);
-    watch_no_req = 1'b0;
-    expect_that(req_violations == 0, "request raised after core reset");
-    expect_that(perf_log.size() == count, "request repeated after core reset");
+    expect_quiet(count, "core reset");
     poll(rsp);
     expect_that(rsp == last, $sformatf(
                 "status after core reset %s, before it %s", rsp_str(rsp), rsp_str(last)));
@@ -709,10 +712,7 @@ module tb_tap;
     trst_n = 1'b1;
     #(5 * CLK_HALF);
     core_rst_raw_n = 1'b1;
-    idle(100);
-    watch_no_req = 1'b0;
-    expect_that(req_violations == 0, "request raised after both resets");
-    expect_that(perf_log.size() == count, "request repeated after both resets");
+    expect_quiet(count, "both resets");
     expect_after_tap_reset();
     checked_read(addr, "after both resets");
     expect_that(perf_log.size() == count + 1, "access count");
