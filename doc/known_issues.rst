@@ -46,21 +46,6 @@ Gate level
 Test results
 ============
 
-* test-meet ``run_end_meets_requests`` and ``abort_meets_error`` fail. An
-  ABORT accepted in either of the two cycles before ``done`` rises, in which
-  a STATUS read still shows busy, has no effect. The run ends with
-  ``aborted`` = 0, after a normal end and after the drain of an error alike.
-  The specification exempts only the cycle in which ``done`` rises. An
-  earlier ABORT is taken, and START and run-changing writes follow busy
-  exactly.
-* A few statements of the specification have no test. These are a write to
-  ``FUSE_PULSE`` while PROGRAM runs, which takes effect from the next pulse,
-  the live ``PC`` register with its loop depth during a run, and data bits
-  above an instance's width on ``i_mem_rdata`` at the top level. The unit
-  benches of the wrapper and the analysis drive such bits, but the harness
-  memories never do. The 32-bit saturation of ``STEPS``, ``RUN_CYCLES`` and
-  ``LOG_TOTAL`` cannot be reached in simulation.
-
 * The built-in set misses 8 of the 5,000 campaign faults (99.84 %, target at
   least 99 %). All are idempotent coupling faults between neighboring bits of
   one word on instances without column mux, which solid and checkerboard
@@ -68,6 +53,13 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
+* A few statements of the specification have no test. These are a write to
+  ``FUSE_PULSE`` while PROGRAM runs, which takes effect from the next pulse,
+  the live ``PC`` register with its loop depth during a run, and data bits
+  above an instance's width on ``i_mem_rdata`` at the top level. The unit
+  benches of the wrapper and the analysis drive such bits, but the harness
+  memories never do. The 32-bit saturation of ``STEPS``, ``RUN_CYCLES`` and
+  ``LOG_TOTAL`` cannot be reached in simulation.
 
 Mutants
 =======

@@ -296,12 +296,14 @@ module cmb_regfile
   logic acc_err;
   logic write_en;
   logic start_accept;
+  logic abort_accept;
   logic ctrl_write;
 
   assign acc_err = !mapped || (acc_write && (!writable || refused || (run_changing && run_busy)));
   assign write_en = acc_valid & acc_write & !acc_err;
   assign ctrl_write = write_en && (acc_addr == REG_CTRL);
   assign start_accept = ctrl_write & acc_wdata[CTRL_START];
+  assign abort_accept = ctrl_write & acc_wdata[CTRL_ABORT] & run_busy;
 
   // REGISTER UPDATE
   mode_reg_t                   mode_nxt;
@@ -406,6 +408,13 @@ module cmb_regfile
   end
 
   // RUN STATUS
+  // The sequencer sees an ABORT a cycle after it is accepted and no longer takes
+  // it as the run ends, so an ABORT accepted in the done pulse's cycle or the one
+  // before, while STATUS still reads busy, is marked here. Error 6 ignores it.
+  logic late_abort;
+
+  assign late_abort = (abort_r | abort_accept) & (i_err_code != ERR_NO_INSTANCE);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r       <= 1'b0;
@@ -422,7 +431,7 @@ module cmb_regfile
       resume_r     <= 1'b0;
     end else begin
       start_r  <= start_accept;
-      abort_r  <= ctrl_write & acc_wdata[CTRL_ABORT] & run_busy;
+      abort_r  <= abort_accept;
       resume_r <= ctrl_write & acc_wdata[CTRL_RESUME];
       if (run_busy) begin
         group_r <= i_group;
@@ -446,7 +455,7 @@ module cmb_regfile
           done_r     <= 1'b1;
           fail_r     <= |(inst_fail_r | i_fail_vec) | i_rom_mismatch;
           error_r    <= i_err_code != ERR_NONE;
-          aborted_r  <= i_aborted;
+          aborted_r  <= i_aborted | late_abort;
           err_code_r <= i_err_code;
         end
       end
@@ -517,6 +526,24 @@ module cmb_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> !run_busy);
   a_ucode_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ucode_we |-> !run_busy);
+
+  // Every ABORT accepted while STATUS reads busy ends the run aborted, unless
+  // the run ends with error 6
+  logic abort_in_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_accept) begin
+      abort_in_run_r <= 1'b0;
+    end else if (ctrl_write && acc_wdata[CTRL_ABORT] && busy_r) begin
+      abort_in_run_r <= 1'b1;
+    end
+  end
+
+  a_abort_while_busy_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_pulse && (abort_in_run_r || (ctrl_write && acc_wdata[CTRL_ABORT]))
+      && (i_err_code != ERR_NO_INSTANCE) |=> status.aborted)
+  else $error("ABORT accepted while busy, run not marked aborted");
 `endif
 
 endmodule
