@@ -5,10 +5,11 @@ Verification
 We verify the block at two levels. The hardest units (TAP with its bridge,
 sequencer, memory wrapper, redundancy analysis, repair chain, fuse
 controller) and the small control units (register file, scheduler, fabric)
-have testbenches of their own, run in Verilator with assertions on. The whole block runs in a C++ Verilator harness
-with bus-functional models and behavioral memories, against a transaction-level
-reference model. Expected values come from the testbenches' own computations
-or from the reference model, never from the design.
+have testbenches of their own, run in Verilator with assertions on. The whole
+block runs in a C++ Verilator harness with bus-functional models and
+behavioral memories, against a transaction-level reference model. Expected
+values come from the testbenches' own computations or from the reference
+model, never from the design.
 
 Every suite prints ``PASS name`` or ``FAIL name`` per case and ends with one
 ``N passed, N failed`` line. A suite that crashes or prints no count line is
@@ -26,15 +27,15 @@ each other. It contains:
 
 * a TAP model that follows the host timing rules of the specification (at
   least 8 TCK between an Update-DR that launches a request and the capture
-  that reads it, polling with ``valid`` = 0 while ``pending`` is set);
-* an APB4 master that waits for PREADY and reports PSLVERR;
+  that reads it, polling with ``valid`` = 0 while ``pending`` is set)
+* an APB4 master that waits for PREADY and reports PSLVERR
 * a fuse macro model with word read and bit programming at the programmed
   sense and pulse widths, weak bits that need more than one pulse, stray set
   bits, power cuts after any pulse, and counters for every violation of the
   port timing rules (sense and program together, address or bit changing
-  during an operation, short pulses, no idle cycle between operations);
+  during an operation, short pulses, no idle cycle between operations)
 * a remote_bitbang server on 127.0.0.1 with bounded run time, used by the
-  OpenOCD test;
+  OpenOCD test
 * one behavioral memory per SRAM port and a ROM model with full-width data
   and injectable faults (flipped bit, stuck data bit, decoder alias).
 
@@ -86,8 +87,8 @@ tables, hammer writes, loops, LFSR, pauses, errors and step budget, and the
 scheduler's groups. It predicts every instance's FAIL_COUNT, INST_FAIL, the
 error code and STEPS, and the ordered fail list of a run (instance, address,
 failing bits, tag and background in slot order, then instance order) with the
-log registers in count and stop mode. Cycle counts are not predicted; they are
-measured against the targets.
+log registers in count and stop mode. Cycle counts are not predicted. They
+are measured against the targets.
 
 ``dv/model/cmb_ra_model.cpp`` holds an exhaustive repairability check written
 from first principles and a model of the specified analysis that predicts the
@@ -158,17 +159,17 @@ Suites
        address mode, order, direction, background, loop kind, hammer and a
        pause, on every instance with faults injected, groups formed by the
        toggle budget with an overweight instance, down passes over mixed
-       shapes with faults at the last in-range word, byte masks; every
-       FAIL_COUNT, INST_FAIL, STATUS and STEPS compared with the reference
-       model
+       shapes with faults at the last in-range word, byte masks. Every
+       FAIL_COUNT, INST_FAIL, STATUS and STEPS is compared with the reference
+       model.
      - default
    * - test-lean, test-max, test-max-big, test-max-all
      - BUILD and reset values, registers of options left out, the APB tied
        off in lean, the built-in set on every lean instance, March C- on the
        64K x 144 instance of max with its cycle count (test-max-big), March
        C- on the other 31 max instances with groups formed by the budget
-       (test-max-all), a core reset in mid-run followed by a clean run;
-       results compared with the model
+       (test-max-all), a core reset in mid-run followed by a clean run.
+       Results are compared with the model.
      - lean, max
    * - test-pnr
      - the layout top with the fakeram models: the instance table and BUILD,
@@ -176,7 +177,7 @@ Suites
        held across a write, March C- on all eight macros over APB with
        RUN_CYCLES within 10N + 64 of the 2,048-word macro, and the same run over
        the TAP with a stuck-at cell in instance 4 that fails in that instance
-       only; results compared with the model
+       only. Results are compared with the model.
      - pnr
    * - test-campaign-model
      - 5,000 single- and two-cell static faults on fixed seeds against the
@@ -244,7 +245,8 @@ missing. Both run ``dv/gate/cmb_gate_tb.sv``, in which every net starts at X
 and nothing has an initial value:
 
 * All three resets are low from the start, with both clocks running. The core
-  resets rise after four rising edges of TCK, then ``i_trst_n``.
+  resets rise after four rising edges of TCK, the power-up order that the
+  specification requires, and ``i_trst_n`` rises after them.
 * The bench reads IDCODE, waits for the power-on load of a blank fuse array,
   reads ID over APB and over the TAP bridge, and runs March C- with the done
   interrupt enabled. It checks done, fail, ``o_irq``, STATUS, INST_FAIL, every
@@ -282,14 +284,14 @@ changes, and a run takes a few seconds.
      - 51 checks pass. ``o_tdo_en``, ``o_pready``, ``o_pslverr``,
        ``o_fuse_sense`` and ``o_fuse_pgm`` are known at cycle 0, every other
        control output and macro pin at cycle 1, and none becomes unknown
-       again. The power-on load ends by cycle 2,901 and March C- on instance 3
-       takes 658 cycles (limit 704). About 4 minutes.
-     - 4,676
+       again. The power-on load ends by cycle 2,695 and March C- on instance 3
+       takes 658 cycles (limit 704). About 6 minutes.
+     - 4,469
    * - ``make gate``
      - 51 checks pass, with the same first known cycles. March C- on all eight
        macros ends without fail in 20,498 cycles (limit 20,544), the count of
-       the RTL run in test-pnr. About 21 minutes.
-     - 24,516
+       the RTL run in test-pnr. About 31 minutes.
+     - 24,309
    * - ``make gate`` with the stuck-at cell of test-pnr (instance 4, word
        63, bit 20, stuck at 1, ``+expect_fail=10``)
      - 51 checks pass. INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as the
@@ -364,9 +366,9 @@ Suites of the option units
        fuse load rotations ended by an update, a rotation without records, a
        load of every instance in one rotation, PROGRAM rotations that collect
        the captured words, random command sequences, a core reset in
-       mid-rotation that keeps the applied repair; busy of every command and
-       the fuse rotation waits against the bounds, printed as figures with
-       the ``o_mem_repair`` delay of UPDATE
+       mid-rotation that keeps the applied repair. The busy time of every
+       command and the waits of fuse rotations are checked against their
+       bounds and printed with the ``o_mem_repair`` delay of UPDATE.
      - default, max, pnr
    * - unit-fuse
      - fuse controller with its macro port against the image model, with a
@@ -377,10 +379,10 @@ Suites of the option units
        segment (uncorrectable record word, CRC, instance past the build,
        missing spare) with its rotation still completed, blank, partial commit
        and interrupted segments not streamed, the power-on load with a core
-       reset in a paused rotation, 60 random images; PROGRAM on a blank array,
+       reset in a paused rotation, 60 random images. PROGRAM on a blank array,
        append then load, a voided append position, every instance, a verify
-       failure in a record, no capture before the checks; every attempt within
-       the load bound
+       failure in a record, no capture before the checks. Every attempt ends
+       within the load bound.
      - default, max, pnr
    * - test-diag-model
      - the fail-list model against hand-worked runs
@@ -395,19 +397,20 @@ Suites of the option units
    * - test-diag-replay-a, test-diag-replay-b
      - 200 random fault maps, each run straight in count mode and again in
        stop mode with a random stop count, the log read out at every stop over
-       TAP or APB; the concatenated records equal the model's fail list, the
-       straight run logs the first 16 and counts the rest, the sum of
-       FAIL_COUNT equals LOG_TOTAL plus LOG_OVERFLOW, and RUN_CYCLES less the
-       stopped time equals the straight run's (50 more maps in test-diag-max)
+       TAP or APB. The concatenated records must equal the model's fail
+       list, the straight run must log the first 16 and count the rest, the
+       sum of FAIL_COUNT must equal LOG_TOTAL plus LOG_OVERFLOW, and
+       RUN_CYCLES less the stopped time must equal the straight run's. The
+       ``replay_max`` case of test-diag-max runs 50 more maps.
      - default
    * - test-diag-garbage, test-diag-lean
      - garbage memories on three instances in stop mode with one record per
        stop and in count mode with saturation, one log record read by OpenOCD
-       over remote_bitbang; the unmapped log registers of the lean build
+       over remote_bitbang, and the unmapped log registers of the lean build
      - default, lean
    * - test-repair-ra, test-repair-builtin
-     - random fault maps on memories with spares; verdicts, INST_FAIL and
-       FAIL_COUNT against the models, the repair words read through CAPTURE
+     - random fault maps on memories with spares, with verdicts, INST_FAIL
+       and FAIL_COUNT against the models, the repair words read through CAPTURE
        and one SHIFT per instance and then applied by UPDATE, over TAP and
        APB, CAPTURE during the search, reads of 0x200 to 0x27F refused,
        RA_STATUS.valid after done without delaying it, START during a search
@@ -416,12 +419,12 @@ Suites of the option units
      - CAPTURE with and without valid analysis, SHIFT, REPLACE and UPDATE with
        their refusals and busy bounds, UPDATE refused until the content is
        valid, ``CHAIN_INST`` past the instances, chain commands refused during
-       a run and during the power-on load, core and TAP reset during a SHIFT;
-       retest runs with the applied repair equal to the analyzed one, a faulty
-       spare found by the retest (SR-2), garbage memory, a fault at the last
-       word on a down count; each reset alone with functional traffic on
-       repaired rows (DR-8), and an access in the first cycle after
-       ``i_rst_n``
+       a run and during the power-on load, core and TAP reset during a SHIFT
+       (test-repair-chain). Retest runs with the applied repair equal to the
+       analyzed one, a faulty spare found by the retest (SR-2), garbage
+       memory, a fault at the last word on a down count (test-repair-retest).
+       Each reset alone with functional traffic on repaired rows (DR-8), and
+       an access in the first cycle after ``i_rst_n`` (test-repair-reset).
      - default
    * - test-chain-serial, test-chain-serial-max
      - the serial chain at the top against the chain model: segment lengths
@@ -445,30 +448,34 @@ Suites of the option units
        and last instance in each of eight segments, every instance in two
        segments, bits 31:30 of record word 3, records out of order or
        repeated (CR-1), which leave the chain cleared and UPDATE refused,
-       also at power-on; a repair-and-retest run, PROGRAM and a power-on load
-       (CR-3); ``CHAIN_STATUS.busy`` low while a load or PROGRAM uses the
-       chain; PROGRAM of instances spread over the chain, first and last
-       included, read back by a load (CR-1)
+       also at power-on. A repair-and-retest run, PROGRAM and a power-on load
+       (CR-3), ``CHAIN_STATUS.busy`` low while a load or PROGRAM uses the
+       chain, and PROGRAM of instances spread over the chain, first and last
+       included, read back by a load (CR-1).
      - default
    * - test-chain-reset, test-chain-reset-max
-     - a core reset in mid-rotation of SHIFT and REPLACE at every cycle near
-       the start and the end of the rotation, then CAPTURE and an UPDATE that
-       changes nothing; an UPDATE over the TAP whose Update-DR falls in the
-       first TCK cycles after a core reset; a TAP reset alone in mid-rotation;
-       a core reset at points of a LOAD, which is not restarted and keeps the
-       applied repair and the last result; a core reset or ``i_por_n`` at
-       points of the power-on load (CR-4), which restarts, with START and
-       chain commands refused until it ends; a core reset at points of a
-       PROGRAM; a TAP reset during the rotations of a load and of PROGRAM; a
-       core reset swept over the retest hand-over, after which every instance
-       keeps its old repair or every one has the captured one; an access in
-       the first cycle after each of these core resets. The max suite runs the rotation and
-       power-on cases at a few points of its long chain.
+     - * a core reset in mid-rotation of SHIFT and REPLACE at every cycle
+         near the start and the end of the rotation, then CAPTURE and an
+         UPDATE that changes nothing
+       * an UPDATE over the TAP whose Update-DR falls in the first TCK cycles
+         after a core reset, and a TAP reset alone in mid-rotation
+       * a core reset at points of a LOAD, which is not restarted and keeps
+         the applied repair and the last result
+       * a core reset or ``i_por_n`` at points of the power-on load (CR-4),
+         which restarts, with START and chain commands refused until it ends
+       * a core reset at points of a PROGRAM, and a TAP reset during the
+         rotations of a load and of PROGRAM
+       * a core reset swept over the retest hand-over, after which every
+         instance keeps its old repair or every one has the captured one
+       * an access in the first cycle after each of these core resets
+
+       The max suite runs the rotation and power-on cases at a few points of
+       its long chain.
      - default, max
    * - test-retest-abort
      - ABORT written in every cycle from the end of the test pass to the start
        of the retest pass, with the applied repair, verdicts and chain status
-       after each run; ABORT in every cycle of a run with ``INST_SEL`` = 0,
+       after each run. ABORT in every cycle of a run with ``INST_SEL`` = 0,
        with STATUS read in every cycle after it, and a retest run with
        ``INST_SEL`` = 0.
      - default
@@ -480,16 +487,17 @@ Suites of the option units
        applied exactly, two to four flips in a word or spread over words
        flagged and not applied, counts printed), the header cases of DR-10 and
        SR-4, all-zero and all-one arrays, retries, READ, the power-on load with
-       both resets (SR-1), IRQ_STATUS.fuse; the busy time of every LOAD
-       against the specification's bound and ``CHAIN_STATUS`` after it
+       both resets (SR-1), IRQ_STATUS.fuse, and the busy time of every LOAD
+       against the specification's bound with ``CHAIN_STATUS`` after it
      - default
    * - test-fuse-program, test-fuse-cut
      - wafer sort and final test programming with the merged repair applied at
        power-on, the analysis words read through CAPTURE and SHIFT, the chain
        left captured and unapplied by PROGRAM and untouched when it has
-       nothing to do, weak and stray bits, no room, the void rule;
-       a power cut or core reset after every pulse of a PROGRAM, then load,
-       RECOVER and a later PROGRAM (DR-9, SR-3)
+       nothing to do, weak and stray bits, no room, the void rule
+       (test-fuse-program). A power cut or core reset after every pulse of a
+       PROGRAM, then load, RECOVER and a later PROGRAM (test-fuse-cut, DR-9,
+       SR-3).
      - default
    * - test-rom, test-rom-max
      - signatures against the test's own fold and MISR, a flipped bit, stuck
@@ -512,14 +520,6 @@ Suites of the option units
        takes after a ROM run and with INST_SEL = 0, after error endings 1 to 5
        and after ABORT at several points of a run
      - default
-   * - test-option-no-repair, -no-diag, -no-rom, -no-apb
-     - the default build with one option left out by parameter: March C- with
-       faults against the model and every register and port of the absent
-       option as the specification's option table says
-     - default variants
-
-Formal proofs
-=============
    * - test-audit-spec
      - ``o_test_mode`` against ``o_busy`` and ``o_done`` with random functional
        traffic on every port. While test mode is low the port must be exactly
@@ -557,6 +557,14 @@ Formal proofs
        refuses are checked once. A status read aimed at the same cycle tells
        whether each request met the busy state.
      - default
+   * - test-option-no-repair, -no-diag, -no-rom, -no-apb
+     - the default build with one option left out by parameter: March C- with
+       faults against the model and every register and port of the absent
+       option as the specification's option table says
+     - default variants
+
+Formal proofs
+=============
 
 ``make formal`` proves small wrappers in ``formal/`` with SymbiYosys and then
 runs the same wrappers in a random Verilator bench (``formal/cmb_fv_bench.sv``).
@@ -590,27 +598,30 @@ that.
        (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group lengths 0 to 3,
        loop counts up to 3, pauses up to 4 cycles, hammer and walk index up
        to 1, ROM length up to 3
-     - a group executes at most ``STEP_BUDGET`` instructions, and the next
-       one is refused with error 5; an illegal word is never executed and
-       ends the run with error 1 unless the budget or the program counter
-       range comes first; after an error no slot is issued and no
-       instruction taken, and ``done`` reports the code within DRAIN + 1
-       cycles that are neither held nor waiting for fail capture; at most two
-       cycles without issue between two instructions; a run with an empty
-       selection ends with error 6 and ``aborted`` = 0, whatever ABORT does
+     - * a group executes at most ``STEP_BUDGET`` instructions, and the
+         next one is refused with error 5
+       * an illegal word is never executed and ends the run with error 1
+         unless the budget or the program counter range comes first
+       * after an error no slot is issued and no instruction taken, and
+         ``done`` reports the code within DRAIN + 1 cycles that are neither
+         held nor waiting for fail capture
+       * at most two cycles without issue between two instructions
+       * a run with an empty selection ends with error 6 and ``aborted`` = 0,
+         whatever ABORT does
      - PDR, about 20 s
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
        lengths 1 and 2, any array content (every word read is free, and an
        attempt reads each word at most once), a chain that answers after any
        number of cycles
-     - the words are read in the order of the specification (header, commit
-       position, body, next header), so each at most once; an attempt takes
-       at most 4 cycles plus S + 3 per word read besides its waits for the
-       chain, so at most 256 x (S + 3) + 4; a failed check of the specification ends the
-       attempt corrupt; records are streamed only from a segment whose header
-       and commit word passed, each after its own instance, order and spare
-       checks, with the word and instance that were read
+     - * the words are read in the order of the specification (header,
+         commit position, body, next header), so each at most once
+       * an attempt takes at most 4 cycles plus S + 3 per word read besides
+         its waits for the chain, so at most 256 x (S + 3) + 4
+       * a failed check of the specification ends the attempt corrupt
+       * records are streamed only from a segment whose header and commit
+         word passed, each after its own instance, order and spare checks,
+         with the word and instance that were read
      - k-induction of depth 2 (``smtbmc bitwuzla``), about 80 s
    * - chain
      - repair controller, chain controller, fan-out tree and three segments
@@ -620,40 +631,45 @@ that.
        analyses' results, the fuse controller's steps in the order the
        interface allows, core reset and ``i_por_n``. The proof follows one
        chain position of any value, the bench every position.
-     - every chain bit is where its rotation has taken it, and a rotation of
-       ``CHAIN_LEN`` + 1 shifts leaves every segment as it was unless a word
-       was put in its place; commands reach every segment exactly 3 cycles
-       after the root, and updates reach all wrappers in one cycle; the
-       applied words are the ones last captured, loaded or replaced, with
-       the fields of absent spares 0; SHIFT and PROGRAM collect the expanded
-       segment of their target; the window changes only by a host write or a
-       SHIFT; ``CHAIN_STATUS`` valid, captured and window as specified, and
-       UPDATE performed only while valid is 1 and refused otherwise; one
-       command at a time and none during a rotation; busy until every
-       segment has acted, within 8 cycles for CAPTURE and UPDATE and
-       ``CHAIN_LEN`` + 16 for SHIFT and REPLACE; a fuse rotation waits at
-       most ``CHAIN_LEN`` + 16 cycles on the chain, and each answer to the
-       fuse controller comes only when asked
+     - * every chain bit is where its rotation has taken it, and a rotation
+         of ``CHAIN_LEN`` + 1 shifts leaves every segment as it was unless a
+         word was put in its place
+       * commands reach every segment exactly 3 cycles after the root, and
+         updates reach all wrappers in one cycle
+       * the applied words are the ones last captured, loaded or replaced,
+         with the fields of absent spares 0
+       * SHIFT and PROGRAM collect the expanded segment of their target
+       * the window changes only by a host write or a SHIFT
+       * ``CHAIN_STATUS`` valid, captured and window are as specified, and
+         UPDATE is performed only while valid is 1 and refused otherwise
+       * one command at a time and none during a rotation
+       * busy until every segment has acted, within 8 cycles for CAPTURE and
+         UPDATE and ``CHAIN_LEN`` + 16 for SHIFT and REPLACE
+       * a fuse rotation waits at most ``CHAIN_LEN`` + 16 cycles on the
+         chain, and each answer to the fuse controller comes only when asked
      - k-induction of depth 8 (``smtbmc yices``), about 65 s
    * - hold, hold_tree
      - two wrappers (1 bit, 2 rows) with their fail FIFOs of 16 entries,
        the fabric and the root register. hold has two instances (W = 12),
        and hold_tree has nine, with the two wrappers in different leaves of a
        two-level tree (W = 13, the max build's window)
-     - no push into a full FIFO, even when the collector never pops; the
-       watched compare result leaves its FIFO with exactly the pop that its
-       place predicts and no other pop carries its tag; the fail flags in
-       the return tree are exactly the pushes not yet in the fail vector; an
-       empty FIFO never holds
+     - * no push into a full FIFO, even when the collector never pops
+       * the watched compare result leaves its FIFO with exactly the pop that
+         its place predicts, and no other pop carries its tag
+       * the fail flags in the return tree are exactly the pushes not yet in
+         the fail vector
+       * an empty FIFO never holds
      - k-induction of depth 4 (``smtbmc yices``), about 12 s each
    * - fabric
      - fabric of nine wrappers (two tree levels), every slot bit free, the
        root register with the tree's hold and a free collector hold
-     - every wrapper sees the root's slot stream and group mask exactly
-       FABRIC_LAT cycles later, idle slots of a hold included; a watched slot
-       reaches every member once, at that latency, and no wrapper at another
-       time; a hold request makes every wrapper see idle slots RETURN_LAT + 1
-       + FABRIC_LAT cycles later; fail flags and hold return in RETURN_LAT
+     - * every wrapper sees the root's slot stream and group mask exactly
+         FABRIC_LAT cycles later, idle slots of a hold included
+       * a watched slot reaches every member once, at that latency, and no
+         wrapper at another time
+       * a hold request makes every wrapper see idle slots
+         RETURN_LAT + 1 + FABRIC_LAT cycles later
+       * fail flags and hold return in RETURN_LAT
      - PDR, about 16 s
    * - collector
      - fail collector of three wrappers, log of 16 records
@@ -669,8 +685,9 @@ that.
    * - fifo, regfile, fuse_port
      - FIFO primitive of 5 entries, register file arbiter, fuse macro port
        with lengths 1 to 8
-     - FIFO order, count and flags; one grant, no starvation, grant order;
-       sense and program apart, exact pulses, one result per operation
+     - * FIFO order, count and flags
+       * one grant, no starvation, grant order
+       * sense and program apart, exact pulses, one result per operation
      - PDR, a few seconds each
 
 Abstractions and limits:
