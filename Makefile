@@ -3,6 +3,7 @@
 BUILDS      ?= default lean max pnr
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
+JOBS        := $(JOBS)
 TEST_JOBS   ?= $(JOBS)
 VERILATOR   ?= verilator
 SLANG       ?= slang
@@ -12,7 +13,10 @@ export TMPDIR := /tmp
 # Compiler cache for the C++ of the models and harnesses, where ccache is
 # installed. The mutant copies pass the main tree's cache and base folder, so a
 # copy recompiles only the files that its one changed line reaches.
+# The shell look-ups are expanded once, because every recipe and sub-make would
+# run them again through the exported variable.
 OBJCACHE             ?= $(shell command -v ccache 2>/dev/null)
+OBJCACHE             := $(OBJCACHE)
 export OBJCACHE
 export CCACHE_DIR     ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
@@ -93,11 +97,15 @@ TEST_DIR := $(abspath $(BUILD_DIR))/test
 
 # One make builds every harness binary once, as a prerequisite of its suites, and
 # starts each suite as soon as its binary is ready. A suite whose binary fails
-# to build leaves no output, which the summary counts as a failure.
+# to build leaves no output, which the summary counts as a failure. The longest
+# runs and their models start first, so that none of them ends the stage alone.
+LONG_SUITES := test-campaign test-fuse-load test-max-big test-fuse-cut test-chain-serial-max \
+	test-top-model unit-wrap
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -rf $(TEST_DIR)/*.out $(TEST_DIR)/coverage
-	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(SUITES)
+	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(filter $(LONG_SUITES),$(SUITES)) \
+	  $(filter-out $(LONG_SUITES),$(SUITES))
 	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
@@ -112,6 +120,7 @@ unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse: un
 # shared by every test program of that build, and linked with the C++ harness,
 # the memory models and the reference model.
 VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+VERILATOR_ROOT := $(VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
 TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign/*.h)
 # The model's make joins the caller's job pool (no -j of its own), and smaller
@@ -141,14 +150,20 @@ coverage_cpp   = $(if $(filter $(1),$(COVERAGE_MODELS)),dv/coverage/cmb_cov_dump
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 
 # Model library name of a file list and its Verilator options
-tb_model_name = $(shell echo "$(basename $(notdir $(1)))$(2)" | tr -c 'A-Za-z0-9\n' '_')
+space := $(subst ,, )
+tb_model_name = $(subst $(space),_,$(subst =,_,$(subst -,_,$(subst .,_,$(subst /,_,$(subst +,_,$(strip \
+  $(basename $(notdir $(1)))$(2))))))))
 
 # The default and campaign models carry the long runs and compile at -O2. The
 # others compile at -Og, which builds the max model in a seventh of the time for
-# a fifth more run time.
+# a fifth more run time. The run-once code (Verilator's slow files) compiles at
+# -O0 in every model, which builds the campaign model a ninth faster and the
+# layout top, with its coverage points, in half the time. The levels are set
+# through OPT_* only, because -CFLAGS comes later on the command line and would
+# override OPT_SLOW.
 O2_MODELS := cmb_default cmb_campaign
-model_cflags = $(if $(filter $(1),$(O2_MODELS)),-CFLAGS "-O2",\
-  -CFLAGS "-Og" -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
+model_cflags = $(if $(filter $(1),$(O2_MODELS)),-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2",\
+  -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
 
 # Testbench top of a model, where it is not dv/tb/cmb_tb_top.sv
 tb_top = $(or $(TB_TOP_$(1)),dv/tb/cmb_tb_top.sv)
@@ -161,7 +176,9 @@ write_if_changed = $(shell mkdir -p $(dir $(1)))$(if \
 model_options = $(TB_FLAGS) $(2) $(call model_cflags,$(1)) $(call coverage_flags,$(1))
 
 # tb_model(name, file list, Verilator options), defined once per name, with the
-# objects of the harness and test sources compiled against that model's headers
+# objects of the harness and test sources compiled against that model's headers.
+# The two precompiled headers of a model take nine tenths of its folder and are
+# read only while it compiles, so they are deleted once the library is built.
 define tb_model
 $(call write_if_changed,$(BUILD_DIR)/tb/model_$(1).options,$(call model_options,$(1),$(3)))
 $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) $(call tb_top,$(1)) $(wildcard dv/tb/*.svh) $(filter $(BUILD_DIR)/%,$(2)) \
@@ -170,6 +187,7 @@ $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a: $(RTL_SRC) $(call tb_top,$(1)) $(
 	+$(VERILATOR) $(call model_options,$(1),$(3)) -Mdir $(BUILD_DIR)/tb/model_$(1) -f $(2) $(call tb_top,$(1)) \
 	  > $(BUILD_DIR)/tb/model_$(1).build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/tb/model_$(1).build.log; echo "BUILD FAILED model_$(1)"; exit 1; }
+	@rm -f $(BUILD_DIR)/tb/model_$(1)/*.gch
 
 $(BUILD_DIR)/tb/model_$(1)/obj/%.o: %.cpp $(BUILD_DIR)/tb/model_$(1)/Vcmb_tb_top__ALL.a $(TB_HDR)
 	@mkdir -p $$(@D)
@@ -452,7 +470,7 @@ $(foreach pair,$(SUITE_BINARIES),$(eval $(word 1,$(subst :, ,$(pair))): $(call s
 # is written by `scripts/mutants.py draw` before any run.
 MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
 mutants:
-	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-dir $(BUILD_DIR)
 
 mutant-tap:
 	@$(call UNIT_MAKE,tap) $(if $(CASES),PHASES="$(CASES)")
@@ -473,7 +491,7 @@ mutant-repair:
 	@$(MAKE) --no-print-directory test-repair-chain test-repair-retest
 	@cat $(TEST_DIR)/test-repair-chain.out $(TEST_DIR)/test-repair-retest.out | grep -E "^[0-9]+ passed"
 mutant-chain:
-	@$(call UNIT_MAKE,chain)
+	@$(call UNIT_MAKE,chain) $(if $(CASES),ONLY="$(CASES)")
 mutant-diag:
 	$(call run_suite,mutant-diag,diag_default,$(or $(CASES),$(DIAG_CASES)))
 mutant-rom:

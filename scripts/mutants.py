@@ -234,7 +234,7 @@ def proof_files(row):
                   + glob.glob(os.path.join(PROOF_DIR, row["id"] + "_*.eqy")))
 
 
-def run_proofs(row, timeout):
+def run_proofs(row, timeout, build_dir):
     """Runs the eqy proofs of a row, if it has any; None when there are none."""
     proofs = proof_files(row)
     if not proofs:
@@ -243,7 +243,7 @@ def run_proofs(row, timeout):
         stem = os.path.splitext(os.path.basename(proof))[0]
         try:
             result = subprocess.run(
-                ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", f"build/eqy/{stem}", proof],
+                ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", os.path.join(build_dir, "eqy", stem), proof],
                 capture_output=True, text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
             return False
@@ -252,8 +252,8 @@ def run_proofs(row, timeout):
     return True
 
 
-def run_one(row, timeout):
-    proved = run_proofs(row, timeout)
+def run_one(row, timeout, build_dir):
+    proved = run_proofs(row, timeout, build_dir)
     waiver = read_waivers().get(row["id"])
     if proved is not None:
         if not proved:
@@ -261,7 +261,7 @@ def run_one(row, timeout):
         if waiver:
             return "waived", f"PASS mutant_{row['id']} waived ({waiver}), qualified eqy proof passes"
         return "proved", f"PASS mutant_{row['id']} proved equivalent by eqy"
-    work = os.path.join("build", "mutants", row["id"])
+    work = os.path.join(build_dir, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in ("rtl", "dv", "scripts", "include"):
@@ -319,7 +319,7 @@ def command_run(args):
 
     def timed(row):
         start = time.monotonic()
-        outcome, message = run_one(row, args.timeout)
+        outcome, message = run_one(row, args.timeout, args.build_dir)
         return outcome, f"{message} ({time.monotonic() - start:.0f} s)"
 
     # The proofs take longest and start first, so that short runs fill the end
@@ -349,6 +349,7 @@ def main():
     run = sub.add_parser("run")
     run.add_argument("--only", nargs="*")
     run.add_argument("--timeout", type=int, default=1800)
+    run.add_argument("--build-dir", default="build")
     run.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // JOBS_PER_RUN))
     args = parser.parse_args()
     if args.command == "draw":

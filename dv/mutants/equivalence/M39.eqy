@@ -28,10 +28,12 @@ group /(.*_nxt|o_req_pgm|o_req_valid|o_done|reading)/
 group * \1
 
 # Induction closes the unchanged partitions in one yosys run each, and pdr
-# takes the ones it leaves undecided
+# takes the ones it leaves undecided. A SAT call that runs past two seconds
+# leaves its partition to pdr, which cuts this proof by about a third.
 [strategy induction]
 use sat
 depth 5
+timeout 2
 
 [strategy pdr]
 use sby

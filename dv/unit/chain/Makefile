@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 JOBS      ?= 1
 # Testbench style (initialized variables, blocking counters) is waived here;
 # the RTL is linted on its own with full -Wall.
+# The precompiled headers are deleted after the link, because they fill nearly
+# all of the build folder and are read only while compiling.
 VFLAGS    := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT \
              -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL \
              -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
@@ -19,6 +21,7 @@ $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $
 	$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/$(1)_$(2) \
 	  $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(PRIM) $(3) $(1).sv \
 	  > $(BUILD_DIR)/$(1)_$(2).verilate.log 2>&1 || (cat $(BUILD_DIR)/$(1)_$(2).verilate.log; echo "BUILD FAILED"; exit 1)
+	@rm -f $(BUILD_DIR)/$(1)_$(2)/*.gch
 
 $(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
 	@$$< +verilator+quiet > $$@ 2>&1 || true
@@ -32,6 +35,12 @@ endef
 $(eval $(call sim,tb_chain,default,$(CHAIN_SRC)))
 $(eval $(call sim,tb_chain,max,$(CHAIN_SRC)))
 $(eval $(call sim,tb_chain,pnr,$(CHAIN_SRC)))
+
+# ONLY limits the runs to names containing one of its words (for example tb_chain_default).
+ONLY ?=
+ifneq ($(strip $(ONLY)),)
+RUNS := $(foreach run,$(RUNS),$(if $(strip $(foreach word,$(ONLY),$(findstring $(word),$(run)))),$(run)))
+endif
 
 .PHONY: test
 .SECONDARY:

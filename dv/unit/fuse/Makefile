@@ -16,6 +16,8 @@ TB_DIR    := $(abspath .)
 
 # The bench wrapper leaves some package constants unused (UNUSEDPARAM). The
 # model is compiled at -Og like the other unit benches.
+# The precompiled headers are deleted after the link, because they fill nearly
+# all of the build folder and are read only while compiling.
 VFLAGS = --cc --exe --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique \
          --x-initial unique -j $(JOBS) --top-module cmb_fuse_tb --prefix Vcmb_fuse_tb \
          -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
@@ -38,6 +40,7 @@ $(BUILD_DIR)/%/Vcmb_fuse_tb: cmb_fuse_tb.sv cmb_fuse_test.cpp $(MODEL_SRC) $(MOD
 	@$(VERILATOR) $(VFLAGS) -Mdir $(@D) -CFLAGS "$(CFLAGS)" $(call rtl,$*) cmb_fuse_tb.sv \
 	  $(TB_DIR)/cmb_fuse_test.cpp $(MODEL_SRC) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
+	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fuse_%.log: $(BUILD_DIR)/%/Vcmb_fuse_tb

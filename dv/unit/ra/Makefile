@@ -18,6 +18,8 @@ TB_DIR    := $(abspath .)
 # that no shipped build has. They are counted as one failing case instead.
 # The model is compiled at -Og, which builds in two thirds of the -O1 time and
 # runs about a tenth slower.
+# The precompiled headers are deleted after the link, because they fill nearly
+# all of the build folder and are read only while compiling.
 VFLAGS = --cc --exe --build -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
          -j $(JOBS) --top-module cmb_ra_tb --prefix Vcmb_ra_tb \
          -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
@@ -44,6 +46,7 @@ $(BUILD_DIR)/obj/Vcmb_ra_tb: cmb_ra_tb.sv cmb_ra_test.cpp $(RTL) $(MODEL_SRC) $(
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -CFLAGS "$(CFLAGS)" $(RTL) cmb_ra_tb.sv \
 	  $(TB_DIR)/cmb_ra_test.cpp $(MODEL_SRC) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
+	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/model.log: $(BUILD_DIR)/model/cmb_ra_model_test

@@ -18,6 +18,8 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
 # Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
 # against the default -Os at the same run time. JOBS sets the C++ jobs when no
 # parent make shares its jobserver.
+# The precompiled headers are deleted after the link, because they fill nearly
+# all of the build folder and are read only while compiling.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
          --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
@@ -34,6 +36,7 @@ $(BUILD_DIR)/obj/Vtb_tap: tb_tap.sv $(RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(RTL) tb_tap.sv > $(@D)/verilate.log 2>&1 \
 	  || (cat $(@D)/verilate.log; exit 1)
+	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fixed_phase.log: $(BUILD_DIR)/obj/Vtb_tap

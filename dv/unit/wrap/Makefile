@@ -19,6 +19,8 @@ TB  = cmb_wrap_tb_mem.sv cmb_wrap_tb.sv
 # Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
 # against the default -Os at the same run time. JOBS sets the C++ jobs when no
 # parent make shares its jobserver.
+# The precompiled headers are deleted after the link, because they fill nearly
+# all of the build folder and are read only while compiling.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
          --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
@@ -40,6 +42,7 @@ $(BUILD_DIR)/%/Vcmb_wrap_tb: $(TB) $(wildcard $(ROOT)/rtl/wrap/*.sv) $(ROOT)/rtl
 	$(VERILATOR) $(VFLAGS) -GINST_IDX=$(lastword $(subst _, ,$*)) -GSEED=$(SEED) \
 	  -Mdir $(@D) $(call RTL,$(firstword $(subst _, ,$*))) $(TB) > $(@D)/verilate.log 2>&1 \
 	  || (cat $(@D)/verilate.log; exit 1)
+	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_wrap_tb
