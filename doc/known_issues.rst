@@ -8,22 +8,39 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` has not completed. The layout top maps to 101,710 cells, so
-  the flow lays the block out unit by unit. In the first run, on a loaded
-  machine and from the sources before the serial chain, only
-  ``cmb_fuse_ctrl`` finished (routed, no DRC violation, +330.5 ps setup and
-  +32.9 ps hold at WC, see README). ``cmb_sequencer`` stopped in detailed
-  routing with 5,729 violations after its first pass (+302 ps setup after
-  global routing), and ``cmb_collector`` stopped in global routing with
-  +0.5 ps setup, which may not hold after detailed routing. The other units
-  (scheduler, register file, TAP access, APB slave, fabric, repair and chain
-  controllers, command tree and the four wrapper shapes) were not laid out.
-* ``.ci/run`` was timed on this 8-core machine only, with a synthesis and a
-  gate-level simulation running beside it: 35 minutes and 154 CPU minutes,
-  against 30 minutes on 8 cores. Its time on 2 cores (target 100 minutes) was
-  not measured. In that run the bridge proof ran past its 240 s guard (it
-  passes in 43 s alone), so the run counted one failure; the guard is now
-  900 s.
+* ``make pnr`` has not completed after two layout runs. The layout top maps to
+  101,710 cells, so the flow lays the block out unit by unit. The second run
+  used the sources before the last fixes to the collector (log read after
+  RESUME), the scheduler (test mode from the accepted START) and the register
+  file (ABORT in the last cycles of a run), each of which adds a gate or two
+  to its path. Its results are in the README. Eleven units are routed with no
+  DRC violation and no negative slack at WC or BC. What is left, with the
+  best figure of each:
+
+  * ``cmb_sequencer`` was stopped in the first pass of detailed routing, at
+    90 % of the pass with 3,583 violations, after about an hour. After global
+    routing its worst setup slack at WC was +417.6 ps. The first run stopped
+    at 5,729 violations after the first pass.
+  * ``cmb_collector`` was stopped in the first pass of detailed routing, at
+    40 % with 1,369 violations. After global routing its worst setup slack
+    at WC was +0.5 ps, on the combinational register read from
+    ``i_reg_req`` to ``o_reg_rsp``, which the unit's own input and output
+    delays leave almost no time for. The read after RESUME now adds a gate to
+    that path, so it must be registered or its unit constraints split before
+    the unit can pass.
+  * ``cmb_regfile`` and ``cmb_wrapper_7`` had not finished when the figures
+    were taken.
+  * ``scripts/pnr_report.py`` fails ``cmb_tap_access`` because
+    ``scripts/pnr_timing.tcl`` misses the ``o_tdo_en`` output path launched on
+    the falling edge of TCK. The flow's final report gives it +3,727.9 ps,
+    while the per-corner script gives +4,114.1 ps for TCK at WC.
+  * The pin-bound small units (fabric, APB slave) get a die sized by cell
+    area only. The fabric's first routing pass left 398 violations, which the
+    later passes cleared.
+* ``.ci/run`` was timed on this 8-core machine only, while three layout runs
+  used most of its cores: 44 minutes and 153.7 CPU minutes, against 30
+  minutes on 8 cores. Its time on 2 cores (target 100 minutes) was not
+  measured. At the CPU time of that run it cannot be less than 77 minutes.
 
 Gate level
 ==========

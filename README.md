@@ -1,7 +1,8 @@
 # Coesfeld-MBIST
 
 Version 1.0, the version field of the ID register (0x434D4210). The layout of every unit
-(`make pnr`), which the release needs, has not completed yet (see `doc/known_issues.rst`).
+(`make pnr`), which the release needs, has not completed (see the layout section and
+`doc/known_issues.rst`).
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
@@ -117,13 +118,12 @@ changed line reaches.
 | `make xcheck`, `make gate` | March C- on one macro (`xcheck`) or all eight (`gate`) of the synthesized layout top in Icarus, started from X, with every control output checked after reset, outside CI |
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
-formal beside the tests, and prints the wall time and CPU minutes of each stage. On an 8-core
-machine, with a synthesis and a gate-level simulation running beside it, the last run from an
-empty build folder and an empty HOME took 35 minutes and 154 CPU minutes (test 88.5, mutants
-56.2, formal 5.0, lint and elab 3.1, coverage 1.0). It passed 4,062 checks and failed one,
-because the bridge proof ran past its guard of 240 s under that load. The proof passed alone in
-44 s, and the guard of every proof is now 900 s. The whole `.ci/run` has not been repeated since
-that change, and its time on 2 cores was not measured (see the known issues).
+formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
+use. The last run, from a fresh clone with an empty HOME on an 8-core machine that was also laying
+out three units of the pnr build, passed 4,089 checks and failed none. It took 44 minutes and
+153.7 CPU minutes (test 96.8, mutants 46.5, formal 7.2, lint and elab 3.0, coverage 0.2), and its
+disk use peaked 5.4 GB above the start. Its time on 2 cores was not measured (see the known
+issues).
 
 ## Layout
 
@@ -131,13 +131,34 @@ The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four sha
 101,710 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
-eight-macro top is synthesized and timed whole. The first layout run completed one unit, the fuse
-controller as it was before its streaming port to the serial chain was added. It has not been
-laid out again since. The other units are listed in `doc/known_issues.rst`.
+eight-macro top is synthesized and timed whole.
 
-| unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed nets | make target |
+The second layout run used the sources before the last fixes to the collector, scheduler and
+register file (see `doc/known_issues.rst`). Eleven units completed. Every one of them is routed with
+no DRC violation and no negative slack, and `scripts/pnr_report.py` passes ten of them. For the
+TAP access unit it stops on a disagreement between its two timing sources, because the per-corner
+script misses the `o_tdo_en` path launched on the falling edge of TCK (+3,727.9 ps in the flow's
+final report). The sequencer and the collector were stopped in their first pass of detailed routing,
+after about an hour each on a loaded machine, so that the other units could finish. The register
+file and wrapper 7 were still running when these figures were taken.
+
+| unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|
-| cmb_fuse_ctrl | 6,747 | 934 | 41.3 % | +330.5 / +32.9 | +642.6 / +48.7 | 0 | 6,760 of 6,760 | `make pnr-cmb_fuse_ctrl`, `make pnr` report |
+| cmb_scheduler | 1,348 | 177.5 | 42.6 % | +1,001.8 / +12.1 | +1,314.7 / +49.5 | 0 | 1,207, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_tap_access | 1,265 | 176.7 | 44.0 % | +1,242.0 / +52.4 (TCK +4,114.1 / +944.7) | +1,418.2 / +33.8 (TCK +4,051.0 / +967.7) | 0 | 1,137, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | 76 | 5.5 | 27.9 % | +711.6 / +96.7 | +803.5 / +57.6 | 0 | 131, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | 8,441 | 1,124.4 | 41.6 % | +258.0 / +19.5 | +612.7 / +45.8 | 0 | 7,988, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
+
+Cells are standard cells after layout, utilization is cell area over core area, and the slacks
+are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
+flow's reports.
 
 ## Measured results
 
@@ -163,7 +184,7 @@ names the target that measured each figure.
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
 | mutant table, 50 active rows of 58 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (695 of 702), 97.5 % of branch points (755 of 774), 18 of 18 cover points hit | `make coverage` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (695 of 702), 97.3 % of branch points (757 of 778), 18 of 18 cover points hit | `make coverage` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (157,381 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +515.5 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +745.0 ps, command tree +1,258.7 ps | `make synth-default` |
 | max build after synthesis (477,008 cells), the same slacks | 0 or more | setup +426.8 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +676.6 ps, command tree +1,039.6 ps | `make synth-max` |
