@@ -56,7 +56,7 @@ def worst_paths(body, title, path):
     group = None
     corner = None
     for line in body:
-        match = re.match(r"\s*Path Group:\s*(\S+)\s*$", line)
+        match = re.match(r"\s*Path Group:\s*(\S.*?)\s*$", line)
         if match:
             group = match.group(1)
             corner = None
@@ -77,11 +77,13 @@ def worst_paths(body, title, path):
 
 
 # PER-CORNER REPORT
-# The stock reports give each clock's worst path over all corners only, so
-# scripts/pnr_timing.tcl writes this one at the end of the flow
-# (POST_FINAL_REPORT_TCL).
+# The stock reports give each path group's worst path over all corners only,
+# so scripts/pnr_timing.tcl writes this one at the end of the flow
+# (POST_FINAL_REPORT_TCL). A slack line covers every path that its clock
+# launches or captures, and the group lines below it split that by path group.
 def corner_timing(text, path):
     slack = {}
+    groups = {}
     nets = None
     for line in text.splitlines():
         if not line.strip():
@@ -91,6 +93,11 @@ def corner_timing(text, path):
             corner, clock, check, value = match.groups()
             slack[(corner, clock, check)] = None if value == "none" else float(value)
             continue
+        match = re.fullmatch(r"group (\S+) (\S+) (setup|hold) (-?\d+\.\d+) (\S.*)", line.strip())
+        if match:
+            corner, clock, check, value, group = match.groups()
+            groups[(corner, clock, check, group)] = float(value)
+            continue
         match = re.fullmatch(r"nets routed (\d+) unrouted (\d+)", line.strip())
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
@@ -98,7 +105,20 @@ def corner_timing(text, path):
         raise ReportError(f"{path}: unparsed line '{line}'")
     if not slack or nets is None:
         raise ReportError(f"{path}: no slack or net lines")
-    return slack, nets
+
+    # Each slack line must be the worst of its group lines
+    for key, value in slack.items():
+        split = [group_value for (*group_key, _), group_value in groups.items()
+                 if tuple(group_key) == key]
+        worst = min(split, default=None)
+        if (value is None) != (worst is None) or (
+                value is not None and abs(value - worst) > TOLERANCE_PS):
+            raise ReportError(f"{path}: {' '.join(key)} slack is {value}, its group lines "
+                              f"give {worst}")
+    for key in groups:
+        if key[:3] not in slack:
+            raise ReportError(f"{path}: group line without a slack line for {' '.join(key[:3])}")
+    return slack, groups, nets
 
 
 # ROUTER DRC REPORT
@@ -135,7 +155,7 @@ def summarize(work_home, platform, nickname, variant):
         worst[check] = worst_paths(sections[title], title, finish_path)
 
     corner_path = reports / "6_corner_timing.rpt"
-    slack, (routed, unrouted) = corner_timing(read_text(corner_path), corner_path)
+    slack, groups, (routed, unrouted) = corner_timing(read_text(corner_path), corner_path)
     drc_path = reports / "5_route_drc.rpt"
     drc = drc_count(read_text(drc_path), drc_path)
 
@@ -159,20 +179,25 @@ def summarize(work_home, platform, nickname, variant):
                     failures.append(f"{check} slack {value:.2f} ps at {corner} on {clock}")
             print(f"{clock:<12} {corner:<8} {values[0]:>10} {values[1]:>10}")
 
-    # The worst path of each clock in the final report must be the worst corner's
+    # The worst path of each path group in the final report must be the worst
+    # of its group lines over every corner and clock, and the reverse
     for check in ("setup", "hold"):
+        timed = {}
+        for (_, _, group_check, group), value in groups.items():
+            if group_check == check:
+                timed[group] = min(value, timed.get(group, value))
         for group, (value, corner) in worst[check].items():
             if group not in clocks:
                 print(f"path group {group}: worst {check} slack {value:.2f} ps"
                       + (f" at {corner}" if corner else ""))
-                if value < 0:
-                    failures.append(f"{check} slack {value:.2f} ps in path group {group}")
-                continue
-            timed = [slack[(name, group, check)] for name in corners
-                     if slack[(name, group, check)] is not None]
-            if not timed or abs(min(timed) - value) > TOLERANCE_PS:
-                raise ReportError(f"{finish_path}: worst {check} slack of {group} is {value:.2f} "
-                                  f"ps, {corner_path} gives {min(timed) if timed else 'none'}")
+            if group not in timed or abs(timed[group] - value) > TOLERANCE_PS:
+                raise ReportError(f"{finish_path}: worst {check} slack of path group {group} is "
+                                  f"{value:.2f} ps, {corner_path} gives "
+                                  f"{timed.get(group, 'none')}")
+        unreported = sorted(timed.keys() - worst[check].keys())
+        if unreported:
+            raise ReportError(f"{corner_path}: {check} paths in path group "
+                              f"{', '.join(unreported)}, which {finish_path} does not report")
     for check in ("setup", "hold"):
         value = finish[f"finish__timing__{check}__ws"]
         if value < 0:
