@@ -30,28 +30,64 @@ module cmb_apb_slave
 );
 
   localparam int unsigned BYTE_ADDR_W = 2;
+  localparam logic [3:0] STROBE_WORD = 4'hF;
 
-  logic pending_r;  // granted, waiting for ack
-  logic reject_r;  // completing with an error, nothing performed
-  logic running_r;  // out of core reset in the previous cycle
-  logic met_reset_r;  // this access phase was open when the core reset arrived
+  logic                  pending_r;  // granted, waiting for ack
+  logic                  reject_r;  // completing with an error, nothing performed
+  logic                  running_r;  // out of core reset in the previous cycle
+  logic                  met_reset_r;  // this access phase was open when the core reset arrived
+  logic                  open_r;  // access phase in this cycle
+  logic                  write_r;
+  logic [REG_ADDR_W-1:0] addr_r;
+  logic [REG_DATA_W-1:0] wdata_r;
+  logic                  strobe_bad_r;
 
-  logic access;
-  logic strobe_bad;
-  logic start_ok;
+  logic                  setup;
+  logic                  access;
+  logic                  open_nxt;
+  logic                  start_ok;
+  logic                  read_ok;
+
+  // SETUP CAPTURE
+  // The request is driven from copies of the bus taken in the setup cycle, which
+  // APB4 holds through the access phase, so no APB pin reaches the register file.
+  // They have no reset because a transfer set up inside a reset is performed
+  // after it, and they are read only in the access phase that follows.
+  assign setup  = i_psel & !i_penable;
+  assign access = i_psel & i_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      write_r      <= i_pwrite;
+      addr_r       <= i_paddr[11:BYTE_ADDR_W];
+      wdata_r      <= i_pwdata;
+      strobe_bad_r <= i_pwrite & (i_pstrb != STROBE_WORD);
+    end
+  end
 
   // ACCESS PHASE
-  assign access      = i_psel & i_penable;
-  assign strobe_bad  = i_pwrite & (i_pstrb != 4'hF);
-  assign start_ok    = access & !pending_r & !reject_r;
+  // Every selected cycle without PREADY leads into an access phase. PREADY is
+  // low in reset, so the reset loads PSEL rather than 0. A constant 0 would
+  // delay a transfer set up inside the reset by one cycle.
+  assign open_nxt = i_psel & !(i_penable & o_pready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= i_psel;
+    end else begin
+      open_r <= open_nxt;
+    end
+  end
+
+  assign start_ok = open_r & !pending_r & !reject_r;
 
   // An access phase already open when the core reset arrived may have been
   // performed before the reset, so it ends with PSLVERR and is not issued again.
   // One that opened inside the reset was never granted and is performed.
-  assign o_req       = start_ok & !strobe_bad & !met_reset_r;
-  assign o_req_write = i_pwrite;
-  assign o_req_addr  = i_paddr[11:BYTE_ADDR_W];
-  assign o_req_wdata = i_pwdata;
+  assign o_req = start_ok & !strobe_bad_r & !met_reset_r;
+  assign o_req_write = write_r;
+  assign o_req_addr = addr_r;
+  assign o_req_wdata = wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -63,20 +99,23 @@ module cmb_apb_slave
       end else begin
         pending_r <= o_req & i_gnt;
       end
-      reject_r <= start_ok & (strobe_bad | met_reset_r);
+      reject_r <= start_ok & (strobe_bad_r | met_reset_r);
     end
   end
 
   // RESET MARK
   // These two flops must live through a core reset, so only the power-on
-  // reset clears them.
+  // reset clears them. The mark lasts only while the access phase that met the
+  // reset stays open, inside the reset as well. A master reset with the core
+  // can drop that transfer, or a second reset can start in the cycle after its
+  // PSLVERR, and a transfer set up inside the reset must then be performed.
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
       running_r   <= 1'b0;
       met_reset_r <= 1'b0;
     end else if (!i_rst_n) begin
       running_r   <= 1'b0;
-      met_reset_r <= met_reset_r | (running_r & access);
+      met_reset_r <= (met_reset_r | running_r) & access;
     end else begin
       running_r   <= 1'b1;
       met_reset_r <= met_reset_r & access;
@@ -84,9 +123,12 @@ module cmb_apb_slave
   end
 
   // COMPLETION
+  // The read data register is shared with the TAP, so PRDATA passes it only
+  // for a read that the register file served without error.
+  assign read_ok   = i_rst_n & i_ack & !i_ack_err & !write_r;
   assign o_pready  = i_rst_n & (i_ack | reject_r);
   assign o_pslverr = i_rst_n & ((i_ack & i_ack_err) | reject_r);
-  assign o_prdata  = i_ack_rdata;
+  assign o_prdata  = read_ok ? i_ack_rdata : '0;
 
   // Protection attributes and byte offset carry no meaning here
   logic unused;
@@ -108,6 +150,25 @@ module cmb_apb_slave
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
   a_one_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ack && reject_r));
+
+  // Bus rules that the setup capture relies on. A master reset with the core
+  // may end a transfer early, so they are not checked in reset.
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
+  a_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
+      {i_pwrite, i_paddr, i_pwdata, i_pstrb}
+  ));
+  a_open_tracks_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r == access);
+
+  a_request_from_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> (o_req_write == i_pwrite
+      && o_req_addr == i_paddr[11:BYTE_ADDR_W] && o_req_wdata == i_pwdata
+      && !(i_pwrite && i_pstrb != STROBE_WORD)));
+  a_prdata_zero :
+  assert property (@(posedge i_clk) (o_prdata != '0) |-> (access && o_pready && !o_pslverr
+      && !i_pwrite));
 `endif
 
 endmodule

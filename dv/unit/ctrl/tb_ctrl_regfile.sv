@@ -135,6 +135,8 @@ module tb_ctrl_regfile;
   logic [REG_DATA_W-1:0] p_rdata;
   logic                  p_err;
   logic [         N-1:0] p_inst_sel;
+  logic                  p_tap_req = 1'b0;
+  logic                  p_tap_gnt;
 
   cmb_apb_slave u_apb (
       .i_clk      (clk),
@@ -164,11 +166,11 @@ module tb_ctrl_regfile;
   cmb_regfile u_dut_apb (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_tap_req      (1'b0),
+      .i_tap_req      (p_tap_req),
       .i_tap_write    (1'b0),
-      .i_tap_addr     ('0),
+      .i_tap_addr     (REG_ID),
       .i_tap_wdata    ('0),
-      .o_tap_gnt      (),
+      .o_tap_gnt      (p_tap_gnt),
       .o_tap_ack      (),
       .o_tap_rdata    (),
       .o_tap_err      (),
@@ -246,6 +248,14 @@ module tb_ctrl_regfile;
 
   // MASTER TASKS
   // Inputs change after the falling edge, comb outputs are read 1 ns later.
+  task automatic wait_tap_grant();
+    #1;
+    while (!t_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
   task automatic tap_xfer(input bit is_write, input logic [REG_ADDR_W-1:0] addr,
                           input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
     @(negedge clk);
@@ -253,11 +263,7 @@ module tb_ctrl_regfile;
     t_write = is_write;
     t_addr  = addr;
     t_wdata = wdata;
-    #1;
-    while (!t_gnt) begin
-      @(negedge clk);
-      #1;
-    end
+    wait_tap_grant();
     @(negedge clk);
     t_req = 1'b0;
     #1;
@@ -291,53 +297,49 @@ module tb_ctrl_regfile;
     check(err == exp_err, $sformatf("%s write err %0d, expected %0d", what, err, exp_err));
   endtask
 
-  task automatic apb_xfer(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    int waits = 0;
-    @(negedge clk);
+  // Setup phase of an APB transfer in the current cycle
+  task automatic apb_setup(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = is_write;
     paddr   = addr;
     pwdata  = wdata;
     pstrb   = strb;
-    @(negedge clk);
-    penable = 1'b1;
+  endtask
+
+  // Access cycles with PREADY low in the last transfer
+  int apb_waits;
+
+  // Access phase opens in the current cycle: waits up to 50 cycles for PREADY,
+  // returns PRDATA and PSLVERR, and leaves the bus in the cycle after PREADY
+  task automatic apb_access(output logic [31:0] rdata, output bit slverr);
+    apb_waits = 0;
     #1;
-    while (!pready && waits < 50) begin
+    while (!pready && apb_waits < 50) begin
       @(negedge clk);
       #1;
-      waits++;
+      apb_waits++;
     end
     check(pready, "apb transfer completes");
-    rdata = prdata;
-    err   = pslverr;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  // Setup phase of an APB write in the current cycle
-  task automatic apb_write_setup(input logic [11:0] addr, input logic [31:0] wdata);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = addr;
-    pwdata  = wdata;
-    pstrb   = 4'hF;
-  endtask
-
-  // Access phase already open: waits for PREADY, returns PSLVERR and ends the transfer
-  task automatic apb_complete(output bit slverr);
-    #1;
-    while (!pready) begin
-      @(negedge clk);
-      #1;
-    end
+    rdata  = prdata;
     slverr = pslverr;
     @(negedge clk);
+  endtask
+
+  task automatic apb_finish(output logic [31:0] rdata, output bit slverr);
+    apb_access(rdata, slverr);
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  task automatic apb_xfer(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    apb_setup(is_write, addr, wdata, strb);
+    @(negedge clk);
+    penable = 1'b1;
+    apb_finish(rdata, err);
   endtask
 
   // The first reset is a power-on reset, later ones are core resets alone.
@@ -607,11 +609,7 @@ module tb_ctrl_regfile;
       end
       begin
         @(negedge clk);
-        #1;
-        while (!t_gnt) begin
-          @(negedge clk);
-          #1;
-        end
+        wait_tap_grant();
         grant_cycle = cycle;
       end
     join
@@ -717,11 +715,92 @@ module tb_ctrl_regfile;
     check(err, "APB unmapped read");
     end_case();
 
+    begin_case("APB PRDATA 0 for writes and refused transfers");
+    // Each refused transfer follows a read, so stale read data would show.
+    apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
+    check(!err && value == 32'h434D_4210, "ID read before the refused write");
+    apb_xfer(1'b1, 12'h014, 32'h1, 4'h3, value, err);
+    check(err && value == 0, $sformatf("PSTRB 0x3 write returns 0x%08x", value));
+    check(p_inst_sel == N'(3), "PSTRB 0x3 write changes nothing");
+    apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
+    apb_xfer(1'b1, 12'h000, 32'h1, 4'hF, value, err);
+    check(err && value == 0, $sformatf("read-only ID write returns 0x%08x", value));
+    apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
+    apb_xfer(1'b0, 12'h050, '0, 4'hF, value, err);
+    check(err && value == 0, $sformatf("unmapped read returns 0x%08x", value));
+    apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
+    apb_xfer(1'b1, 12'h014, 32'h3, 4'hF, value, err);
+    check(!err && value == 0, $sformatf("served write returns 0x%08x", value));
+    end_case();
+
+    begin_case("APB wait states, alone and against the TAP");
+    apb_xfer(1'b1, 12'h01C, 32'hA5C3_5A3C, 4'hF, value, err);
+    check(!err && apb_waits == 1, $sformatf("write, %0d wait states", apb_waits));
+    apb_xfer(1'b0, 12'h01C, '0, 4'hF, value, err);
+    check(!err && value == 32'hA5C3_5A3C, $sformatf("STEP_BUDGET read 0x%08x", value));
+    check(apb_waits == 1, $sformatf("read, %0d wait states", apb_waits));
+    apb_xfer(1'b1, 12'h01C, 32'h1, 4'hE, value, err);
+    check(err && apb_waits == 1, $sformatf("PSTRB 0xE write, %0d wait states", apb_waits));
+    // APB was served last, so a TAP request in the first access cycle goes first
+    @(negedge clk);
+    apb_setup(1'b0, 12'h01C, '0, 4'hF);
+    @(negedge clk);
+    penable   = 1'b1;
+    p_tap_req = 1'b1;
+    #1;
+    check(p_tap_gnt && !p_gnt, "TAP granted in the first access cycle");
+    apb_finish(value, err);
+    check(!err && value == 32'hA5C3_5A3C, $sformatf("read against the TAP 0x%08x", value));
+    check(apb_waits == 2, $sformatf("read against the TAP, %0d wait states", apb_waits));
+    @(negedge clk);
+    apb_setup(1'b1, 12'h01C, 32'h1, 4'h0);
+    @(negedge clk);
+    penable = 1'b1;
+    apb_finish(value, err);
+    check(err && apb_waits == 1, $sformatf(
+          "PSTRB 0x0 write against the TAP, %0d wait states", apb_waits));
+    p_tap_req = 1'b0;
+    apb_xfer(1'b0, 12'h01C, '0, 4'hF, value, err);
+    check(!err && value == 32'hA5C3_5A3C, "refused writes left STEP_BUDGET unchanged");
+    end_case();
+
+    begin_case("APB back to back, each setup in the cycle after PREADY");
+    begin
+      automatic logic [31:0] got     [5];
+      automatic bit          slverr  [5];
+      automatic int          waits   [5];
+      automatic logic [11:0] addr    [5] = '{12'h000, 12'h014, 12'h014, 12'h014, 12'h014};
+      automatic bit          is_write[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+      automatic logic [31:0] wdata   [5] = '{32'h0, 32'h1, 32'h0, 32'h7, 32'h0};
+      automatic logic [ 3:0] strb    [5] = '{4'hF, 4'h1, 4'hF, 4'hF, 4'hF};
+      @(negedge clk);
+      for (int k = 0; k < 5; k++) begin
+        apb_setup(is_write[k], addr[k], wdata[k], strb[k]);
+        @(negedge clk);
+        penable = 1'b1;
+        apb_access(got[k], slverr[k]);
+        waits[k] = apb_waits;
+      end
+      psel    = 1'b0;
+      penable = 1'b0;
+      check(!slverr[0] && got[0] == 32'h434D_4210, "back-to-back ID read");
+      check(slverr[1] && got[1] == 0, $sformatf(
+            "back-to-back PSTRB 0x1 write returns 0x%08x", got[1]));
+      check(!slverr[2] && got[2] == 32'h3, "back-to-back read after the refused write");
+      check(!slverr[3] && got[3] == 0, "back-to-back write");
+      check(!slverr[4] && got[4] == (32'h7 & 32'((64'd1 << N) - 1)), $sformatf(
+            "back-to-back read after the write 0x%08x, PSLVERR %0d", got[4], slverr[4]));
+      foreach (waits[k]) begin
+        check(waits[k] == 1, $sformatf("back-to-back transfer %0d, %0d wait states", k, waits[k]));
+      end
+    end
+    end_case();
+
     begin_case("APB, reset in the access phase and access right after reset");
     begin
       automatic int ready_in_reset = 0;
       @(negedge clk);
-      apb_write_setup(12'h014, 32'h6);
+      apb_setup(1'b1, 12'h014, 32'h6, 4'hF);
       rst_n = 1'b0;
       @(negedge clk);
       penable = 1'b1;
@@ -732,32 +811,107 @@ module tb_ctrl_regfile;
       end
       check(ready_in_reset == 0, "PREADY low while in reset");
       rst_n = 1'b1;
-      apb_complete(err);
+      apb_finish(value, err);
       check(!err, "transfer whose access phase opened inside the reset completes");
+      check(apb_waits == 1, $sformatf("%0d wait states after the reset", apb_waits));
       check(p_inst_sel == N'(6), "transfer whose access phase opened inside the reset writes");
-      // access phase already open when the reset arrives
+      // access phase already open when the reset arrives, after a read
+      apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
       @(negedge clk);
-      apb_write_setup(12'h014, 32'h5);
+      apb_setup(1'b1, 12'h014, 32'h5, 4'hF);
       @(negedge clk);
       penable = 1'b1;
       rst_n   = 1'b0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
-      apb_complete(err);
-      check(err, "transfer that met the reset ends with PSLVERR");
+      apb_finish(value, err);
+      check(err && value == 0, $sformatf(
+            "transfer that met the reset ends with PSLVERR, PRDATA 0x%08x", value));
+      check(apb_waits == 1, $sformatf("%0d wait states after the reset", apb_waits));
       check(p_inst_sel == '1, "nothing written by the transfer that met the reset");
       // access in the first cycle after a reset ends
       @(negedge clk);
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       rst_n = 1'b1;
-      apb_write_setup(12'h014, 32'h2);
+      apb_setup(1'b1, 12'h014, 32'h2, 4'hF);
       @(negedge clk);
       penable = 1'b1;
-      apb_complete(err);
+      apb_finish(value, err);
       check(!err, "first access after reset completes");
+      check(apb_waits == 1, $sformatf("first access after reset, %0d wait states", apb_waits));
       check(p_inst_sel == N'(2), "first access after reset writes");
     end
+    end_case();
+
+    begin_case("APB setup in the last cycle of a reset, access after it");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    apb_setup(1'b1, 12'h014, 32'h4, 4'hF);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    apb_finish(value, err);
+    check(!err && apb_waits == 1, $sformatf(
+          "write after core reset, err %0d, %0d wait states", err, apb_waits));
+    check(p_inst_sel == N'(4), "write set up inside the core reset performed");
+    @(negedge clk);
+    rst_n = 1'b0;
+    por_n = 1'b0;
+    repeat (2) @(negedge clk);
+    apb_setup(1'b0, 12'h014, '0, 4'hF);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    por_n   = 1'b1;
+    penable = 1'b1;
+    apb_finish(value, err);
+    check(!err && apb_waits == 1, $sformatf(
+          "read after power-on reset, err %0d, %0d wait states", err, apb_waits));
+    check(value == 32'((64'd1 << N) - 1), $sformatf("INST_SEL reset value 0x%08x", value));
+    end_case();
+
+    begin_case("APB second reset in the cycle after a PSLVERR that the first caused");
+    @(negedge clk);
+    apb_setup(1'b1, 12'h014, 32'h5, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    apb_access(value, err);
+    check(err, "transfer that met the first reset ends with PSLVERR");
+    rst_n = 1'b0;
+    apb_setup(1'b1, 12'h014, 32'h3, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    apb_finish(value, err);
+    check(!err && apb_waits == 1, $sformatf(
+          "transfer set up inside the second reset, PSLVERR %0d, %0d wait states", err, apb_waits));
+    check(p_inst_sel == N'(3), "transfer set up inside the second reset writes");
+    end_case();
+
+    begin_case("APB master reset with the core drops its transfer and sets up another");
+    @(negedge clk);
+    apb_setup(1'b1, 12'h014, 32'h5, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    apb_setup(1'b1, 12'h014, 32'h6, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_finish(value, err);
+    check(!err && apb_waits == 1, $sformatf(
+          "transfer set up inside the reset, PSLVERR %0d, %0d wait states", err, apb_waits));
+    check(p_inst_sel == N'(6), "transfer set up inside the reset writes");
     end_case();
 
     begin_case("register access in the first cycle after reset");
