@@ -103,4 +103,113 @@ module cmb_wrap_bg
 
   assign o_data = (pattern_bits ^ {DATA_W_MAX{i_pol}}) & WIDTH_MASK;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam logic [DATA_W_MAX-1:0] ABOVE_AW = {DATA_W_MAX{1'b1}} << AW;
+  localparam logic [DATA_W_MAX-1:0] ABOVE_LFSR = {DATA_W_MAX{1'b1}} << LFSR_W;
+  localparam logic [ADDR_W_MAX-1:0] COL_MASK = ADDR_W_MAX'((1 << COL_W) - 1);
+  localparam logic [ADDR_W_MAX-1:0] ROW_MASK = ADDR_W_MAX'((1 << ROW_W) - 1);
+  localparam logic [ADDR_W_MAX-1:0] BANK_MASK = ADDR_W_MAX'((1 << BANK_W) - 1);
+
+  logic [DATA_W_MAX-1:0] seen_pattern;  // output with the polarity taken out
+  logic [DATA_W_MAX-1:0] phase_bits;  // pattern with the physical bit parity taken out
+  logic [ADDR_W_MAX-1:0] packed_addr;
+  logic                  col_in_range;
+  logic                  mapped_col_parity;
+  logic [DATA_W_MAX-1:0] unique_shift_diff;  // bit b against bit b - aw
+  logic [DATA_W_MAX-1:0] lfsr_shift_diff;  // bit b against bit b - 32
+
+  assign seen_pattern = o_data ^ ({DATA_W_MAX{i_pol}} & WIDTH_MASK);
+  assign phase_bits = (seen_pattern ^ BIT_PAR) & WIDTH_MASK;
+  assign packed_addr = ((ADDR_W_MAX'(i_addr.bank) & BANK_MASK) << (COL_W + ROW_W))
+      | ((ADDR_W_MAX'(i_addr.row) & ROW_MASK) << COL_W) | (ADDR_W_MAX'(i_addr.col) & COL_MASK);
+  assign col_in_range = (32'(i_addr.col) < COLMUX);
+  assign mapped_col_parity = CFG.col_map[i_addr.col][0];
+  assign unique_shift_diff = (seen_pattern ^ (seen_pattern << AW)) & WIDTH_MASK;
+  assign lfsr_shift_diff = (seen_pattern ^ (seen_pattern << LFSR_W)) & WIDTH_MASK;
+
+  // Deferred, so that inputs that are still settling never report.
+  always_comb begin
+    a_above_width_zero :
+    assert final ((o_data & ~WIDTH_MASK) == '0)
+    else $error("cmb_wrap_bg %0d: data above the width", INST_IDX);
+
+    a_polarity_inverts :
+    assert final (((o_data ^ pattern_bits) & WIDTH_MASK) == ({DATA_W_MAX{i_pol}} & WIDTH_MASK))
+    else $error("cmb_wrap_bg %0d: polarity %0d is not applied to every bit", INST_IDX, i_pol);
+
+    case (i_bg.pattern)
+      PAT_SOLID: begin
+        a_solid_zero :
+        assert final (seen_pattern == '0)
+        else $error("cmb_wrap_bg %0d: solid background is not all zero", INST_IDX);
+      end
+
+      PAT_CHECKER: begin
+        a_checker_uniform :
+        assert final (phase_bits == '0 || phase_bits == WIDTH_MASK)
+        else $error("cmb_wrap_bg %0d: checkerboard differs between bits", INST_IDX);
+
+        a_checker_parity :
+        assert final (!col_in_range || phase_bits[0] == (i_addr.row[0] ^ mapped_col_parity))
+        else
+          $error(
+              "cmb_wrap_bg %0d: checkerboard phase wrong at row %0d column %0d",
+              INST_IDX,
+              i_addr.row,
+              i_addr.col
+          );
+      end
+
+      PAT_ROW_STRIPE: begin
+        a_row_stripe :
+        assert final (seen_pattern == ({DATA_W_MAX{i_addr.row[0]}} & WIDTH_MASK))
+        else $error("cmb_wrap_bg %0d: row stripe does not follow row %0d", INST_IDX, i_addr.row);
+      end
+
+      PAT_COL_STRIPE: begin
+        a_col_stripe_uniform :
+        assert final (phase_bits == '0 || phase_bits == WIDTH_MASK)
+        else $error("cmb_wrap_bg %0d: column stripe differs between bits", INST_IDX);
+
+        a_col_stripe_parity :
+        assert final (!col_in_range || phase_bits[0] == mapped_col_parity)
+        else $error("cmb_wrap_bg %0d: column stripe wrong at column %0d", INST_IDX, i_addr.col);
+      end
+
+      PAT_WALK_ONES: begin
+        a_walk_ones_single :
+        assert final (seen_pattern == (WIDTH_MASK & (DATA_W_MAX'(1) << i_bg.walk)))
+        else $error("cmb_wrap_bg %0d: walking one not alone at %0d", INST_IDX, i_bg.walk);
+      end
+
+      PAT_WALK_ZEROS: begin
+        a_walk_zeros_single :
+        assert final (seen_pattern == (WIDTH_MASK & ~(DATA_W_MAX'(1) << i_bg.walk)))
+        else $error("cmb_wrap_bg %0d: walking zero not alone at %0d", INST_IDX, i_bg.walk);
+      end
+
+      PAT_ADDR_UNIQUE: begin
+        a_unique_low_bits :
+        assert final (((seen_pattern ^ DATA_W_MAX'(packed_addr)) & ~ABOVE_AW & WIDTH_MASK) == '0)
+        else $error("cmb_wrap_bg %0d: address bits wrong for address %h", INST_IDX, i_addr);
+
+        a_unique_repeats :
+        assert final ((AW == 0) ? (seen_pattern == '0) : (unique_shift_diff & ABOVE_AW) == '0)
+        else $error("cmb_wrap_bg %0d: address bits do not repeat every %0d bits", INST_IDX, AW);
+      end
+
+      PAT_LFSR: begin
+        a_lfsr_low_word :
+        assert final (((seen_pattern ^ DATA_W_MAX'(i_bg.lfsr)) & ~ABOVE_LFSR & WIDTH_MASK) == '0)
+        else $error("cmb_wrap_bg %0d: low word differs from LFSR %h", INST_IDX, i_bg.lfsr);
+
+        a_lfsr_repeats :
+        assert final ((lfsr_shift_diff & ABOVE_LFSR) == '0)
+        else $error("cmb_wrap_bg %0d: LFSR word does not repeat every %0d bits", INST_IDX, LFSR_W);
+      end
+    endcase
+  end
+`endif
+
 endmodule
