@@ -17,6 +17,7 @@ module cmb_collector_fv
   localparam int unsigned VEC_PTR_W = $clog2(FAIL_FIFO_DEPTH);
   localparam int unsigned VEC_ENTRY_W = NUM_INST + $bits(tag_t) + $bits(bg_t);
   localparam int unsigned SLOTS_W = $clog2(ARRIVE_LAT + 1);
+  localparam int unsigned OVERFLOW_W = 16;
 
   // FREE INPUTS
   // Bits are combined only to bias the random bench toward rare resets and
@@ -126,7 +127,7 @@ module cmb_collector_fv
 
   // GHOST
   // Entries in each wrapper FIFO as the arriving fail bits and the pops leave
-  // them, and the stop mode of the pass.
+  // them, the stop mode of the pass, and both log counters of the cycle before.
   logic [ NUM_INST-1:0][PENDING_W-1:0] pending_r;
   logic [ NUM_INST-1:0]                pop_empty;
   logic [ NUM_INST-1:0]                pending_any;
@@ -155,6 +156,18 @@ module cmb_collector_fv
     end
   end
 
+  logic [OVERFLOW_W-1:0] overflow;
+  logic [OVERFLOW_W-1:0] overflow_past_r;
+  logic [REG_DATA_W-1:0] total;
+  logic [REG_DATA_W-1:0] total_past_r;
+  logic                  counts_kept_r;  // no reset or pass start in the last cycle
+
+  always_ff @(posedge i_clk) begin
+    overflow_past_r <= overflow;
+    total_past_r    <= total;
+    counts_kept_r   <= rst_n && !pass_start;
+  end
+
   always_comb begin
     for (int i = 0; i < NUM_INST; i++) begin
       pop_empty[i]   = pop[i] && (pending_r[i] == '0);
@@ -162,6 +175,8 @@ module cmb_collector_fv
     end
   end
 
+  assign overflow   = u_collector.overflow_r;
+  assign total      = u_collector.total_r;
   assign count_read = reg_rsp.hit && !reg_rsp.err;
   assign log_count  = reg_rsp.rdata[LOG_CNT_W-1:0];
 
@@ -279,6 +294,12 @@ module cmb_collector_fv
   assert property (@(posedge i_clk) !rst_n || ((stop_en_r == u_collector.stop_en_r)
     && (stop_limit_r == u_collector.stop_at_r) && (!stop_en_r || (requested <= stop_limit_r))));
 
+  a_log_overflow_saturates_f :
+  assert property (@(posedge i_clk) !rst_n || !counts_kept_r || (overflow >= overflow_past_r));
+
+  a_log_total_saturates_f :
+  assert property (@(posedge i_clk) !rst_n || !counts_kept_r || (total >= total_past_r));
+
 `ifdef FORMAL
   // Reset in the first step, as the bench does
   logic init_r = 1'b1;
@@ -339,6 +360,14 @@ module cmb_collector_fv
   a_stop_mode_latched :
   assert property (@(posedge i_clk) disable iff (!rst_n) stop_en_r == u_collector.stop_en_r
     && stop_limit_r == u_collector.stop_at_r && (!stop_en_r || requested <= stop_limit_r));
+
+  a_log_overflow_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !pass_start |=> overflow >= $past(
+      overflow
+  ));
+
+  a_log_total_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !pass_start |=> total >= $past(total));
 `endif
 
 endmodule

@@ -508,6 +508,18 @@ module cmb_fuse_walk_fv
     end
   end
 
+  // SCAN COUNTS
+  // Both counts of the cycle before, kept until the next attempt
+  logic [FUSE_COUNT_W-1:0] segments_past_r;
+  logic [FUSE_COUNT_W-1:0] records_past_r;
+  logic                    counts_kept_r;  // no reset or start in the last cycle
+
+  always_ff @(posedge i_clk) begin
+    segments_past_r <= u_walk.segments_r;
+    records_past_r  <= u_walk.records_r;
+    counts_kept_r   <= rst_n && !start;
+  end
+
   // Activity seen by the bench
   assign o_events = {
     done && !scan.corrupt && (scan.segments != '0), done && scan.corrupt, go, open
@@ -537,6 +549,14 @@ module cmb_fuse_walk_fv
 
   a_walk_parse_f :
   assert property (@(posedge i_clk) !rst_n || parse_ok);
+
+  a_segments_saturates_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !counts_kept_r || (u_walk.segments_r >= segments_past_r));
+
+  a_records_saturates_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !counts_kept_r || (u_walk.records_r >= records_past_r));
 
 `ifdef FORMAL
   // Reset in the first step, as the bench does
@@ -572,6 +592,16 @@ module cmb_fuse_walk_fv
 
   a_walk_parse :
   assert property (@(posedge i_clk) disable iff (!rst_n) parse_ok);
+
+  a_segments_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !start |=> u_walk.segments_r >= $past(
+      u_walk.segments_r
+  ));
+
+  a_records_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !start |=> u_walk.records_r >= $past(
+      u_walk.records_r
+  ));
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Proof wrapper of the register file arbiter: one grant, no starvation, accesses in grant order.
+// Proof wrapper of the register file arbiter and run counter: one grant, no starvation, grant order.
 module cmb_regfile_fv
   import cmb_pkg::*;
 #(
@@ -15,17 +15,20 @@ module cmb_regfile_fv
   localparam int unsigned IRQ_W = 4;
 
   // FREE INPUTS
-  // Bits are combined only to bias the random bench toward rare resets. Every
-  // input sequence stays reachable for the proof.
+  // Bits are combined only to bias the random bench toward rare resets, START
+  // writes and run ends. Every input sequence stays reachable for the proof.
   logic             rst_n;
   logic             tap_new;
   logic             tap_write_in;
   logic             tap_irq_en_in;
   logic [IRQ_W-1:0] tap_data_in;
+  logic             tap_ctrl_in;
   logic             apb_new;
   logic             apb_write_in;
   logic             apb_irq_en_in;
   logic [IRQ_W-1:0] apb_data_in;
+  logic             apb_ctrl_in;
+  logic             done_pick;
 
   assign rst_n         = |i_stim[5:0];
   assign tap_new       = i_stim[6];
@@ -36,11 +39,14 @@ module cmb_regfile_fv
   assign apb_write_in  = i_stim[14];
   assign apb_irq_en_in = i_stim[15];
   assign apb_data_in   = i_stim[19:16];
+  assign tap_ctrl_in   = &i_stim[21:20];
+  assign apb_ctrl_in   = &i_stim[23:22];
+  assign done_pick     = &i_stim[27:24];
 
   // MASTERS
   // Each master holds its request and command until granted, as the bridge and
   // the APB slave do. Accesses go to IRQ_EN or to its neighbor IRQ_STATUS, both
-  // writable at any time.
+  // writable at any time, or write START to CTRL.
   logic                  tap_hold_r;
   logic                  tap_req;
   logic                  tap_write;
@@ -49,6 +55,9 @@ module cmb_regfile_fv
   logic                  tap_irq_en_r;
   logic [     IRQ_W-1:0] tap_data;
   logic [     IRQ_W-1:0] tap_data_r;
+  logic                  tap_ctrl;
+  logic                  tap_ctrl_r;
+  logic [REG_DATA_W-1:0] tap_wdata;
   logic [REG_ADDR_W-1:0] tap_addr;
   logic                  tap_gnt;
   logic                  tap_ack;
@@ -62,6 +71,9 @@ module cmb_regfile_fv
   logic                  apb_irq_en_r;
   logic [     IRQ_W-1:0] apb_data;
   logic [     IRQ_W-1:0] apb_data_r;
+  logic                  apb_ctrl;
+  logic                  apb_ctrl_r;
+  logic [REG_DATA_W-1:0] apb_wdata;
   logic [REG_ADDR_W-1:0] apb_addr;
   logic                  apb_gnt;
   logic                  apb_ack;
@@ -72,12 +84,16 @@ module cmb_regfile_fv
   assign tap_write  = tap_hold_r ? tap_write_r : tap_write_in;
   assign tap_irq_en = tap_hold_r ? tap_irq_en_r : tap_irq_en_in;
   assign tap_data   = tap_hold_r ? tap_data_r : tap_data_in;
-  assign tap_addr   = tap_irq_en ? REG_IRQ_EN : REG_IRQ_STATUS;
+  assign tap_ctrl   = tap_hold_r ? tap_ctrl_r : tap_ctrl_in;
+  assign tap_addr   = tap_ctrl ? REG_CTRL : (tap_irq_en ? REG_IRQ_EN : REG_IRQ_STATUS);
+  assign tap_wdata  = tap_ctrl ? (REG_DATA_W'(1) << CTRL_START) : REG_DATA_W'(tap_data);
   assign apb_req    = apb_hold_r || apb_new;
   assign apb_write  = apb_hold_r ? apb_write_r : apb_write_in;
   assign apb_irq_en = apb_hold_r ? apb_irq_en_r : apb_irq_en_in;
   assign apb_data   = apb_hold_r ? apb_data_r : apb_data_in;
-  assign apb_addr   = apb_irq_en ? REG_IRQ_EN : REG_IRQ_STATUS;
+  assign apb_ctrl   = apb_hold_r ? apb_ctrl_r : apb_ctrl_in;
+  assign apb_addr   = apb_ctrl ? REG_CTRL : (apb_irq_en ? REG_IRQ_EN : REG_IRQ_STATUS);
+  assign apb_wdata  = apb_ctrl ? (REG_DATA_W'(1) << CTRL_START) : REG_DATA_W'(apb_data);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -93,13 +109,16 @@ module cmb_regfile_fv
     tap_write_r  <= tap_write;
     tap_irq_en_r <= tap_irq_en;
     tap_data_r   <= tap_data;
+    tap_ctrl_r   <= tap_ctrl;
     apb_write_r  <= apb_write;
     apb_irq_en_r <= apb_irq_en;
     apb_data_r   <= apb_data;
+    apb_ctrl_r   <= apb_ctrl;
   end
 
   // DUT
-  // Run status, option blocks and sequencer status are idle.
+  // Option blocks and sequencer status are idle. A run ends with a done pulse
+  // in any cycle after START.
   mode_reg_t                     mode;
   logic        [     STEP_W-1:0] step_budget;
   logic        [       PC_W-1:0] ucode_addr;
@@ -121,7 +140,7 @@ module cmb_regfile_fv
       .i_tap_req      (tap_req),
       .i_tap_write    (tap_write),
       .i_tap_addr     (tap_addr),
-      .i_tap_wdata    (REG_DATA_W'(tap_data)),
+      .i_tap_wdata    (tap_wdata),
       .o_tap_gnt      (tap_gnt),
       .o_tap_ack      (tap_ack),
       .o_tap_rdata    (tap_rdata),
@@ -129,7 +148,7 @@ module cmb_regfile_fv
       .i_apb_req      (apb_req),
       .i_apb_write    (apb_write),
       .i_apb_addr     (apb_addr),
-      .i_apb_wdata    (REG_DATA_W'(apb_data)),
+      .i_apb_wdata    (apb_wdata),
       .o_apb_gnt      (apb_gnt),
       .o_apb_ack      (apb_ack),
       .o_apb_rdata    (apb_rdata),
@@ -146,7 +165,7 @@ module cmb_regfile_fv
       .o_inst_sel     (inst_sel),
       .o_toggle_budget(toggle_budget),
       .i_busy         (1'b0),
-      .i_done_pulse   (1'b0),
+      .i_done_pulse   (done_pick && status.busy),
       .i_err_code     (ERR_NONE),
       .i_aborted      (1'b0),
       .i_pc           ('0),
@@ -186,9 +205,10 @@ module cmb_regfile_fv
   logic             apb_irq_write;
   logic             irq_read;
 
-  assign tap_irq_write = tap_gnt && tap_write && tap_irq_en;
-  assign apb_irq_write = apb_gnt && apb_write && apb_irq_en;
-  assign irq_read = (tap_gnt && !tap_write && tap_irq_en) || (apb_gnt && !apb_write && apb_irq_en);
+  assign tap_irq_write = tap_gnt && tap_write && tap_irq_en && !tap_ctrl;
+  assign apb_irq_write = apb_gnt && apb_write && apb_irq_en && !apb_ctrl;
+  assign irq_read = (tap_gnt && !tap_write && tap_irq_en && !tap_ctrl)
+                 || (apb_gnt && !apb_write && apb_irq_en && !apb_ctrl);
 
   always_ff @(posedge i_clk) begin
     past_rst_n_r   <= rst_n;
@@ -208,6 +228,15 @@ module cmb_regfile_fv
       read_expect_r  <= irq_en_model_r;
     end
   end
+
+  // RUN_CYCLES at all ones in the cycle before. A START accepted in that
+  // cycle is seen on o_start together with the cleared count.
+  logic [REG_DATA_W-1:0] run_cycles;
+  logic                  run_cycles_full_r;
+
+  assign run_cycles = u_regfile.run_cycles_r;
+
+  always_ff @(posedge i_clk) run_cycles_full_r <= rst_n && (run_cycles == '1);
 
   // Activity seen by the bench
   assign o_events = {
@@ -243,6 +272,9 @@ module cmb_regfile_fv
 
   a_one_read_port_f :
   assert property (@(posedge i_clk) (tap_rdata == apb_rdata) && (tap_err == apb_err));
+
+  a_run_cycles_saturates_f :
+  assert property (@(posedge i_clk) !rst_n || !run_cycles_full_r || start || (run_cycles == '1));
 
 `ifdef FORMAL
   // Reset in the first step, as the bench does
@@ -291,6 +323,10 @@ module cmb_regfile_fv
 
   a_one_read_port :
   assert property (@(posedge i_clk) tap_rdata == apb_rdata && tap_err == apb_err);
+
+  a_run_cycles_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    run_cycles == '1 |=> start || run_cycles == '1);
 `endif
 
 endmodule

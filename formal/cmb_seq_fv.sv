@@ -204,8 +204,9 @@ module cmb_seq_fv
   // Illegal words as the opcode table defines them, instructions executed in
   // the group, the error of the run once one is taken, whether the run has
   // an empty selection, the counted cycles of its drain (not held, fail
-  // capture idle), and the cycles since the last instruction in which the
-  // run issued nothing although no element or pause was left.
+  // capture idle), the cycles since the last instruction in which the run
+  // issued nothing although no element or pause was left, and whether STEPS
+  // was at all ones with no START in the cycle before.
   logic                    illegal;
   logic      [COUNT_W-1:0] group_exec_r;
   logic                    at_budget;
@@ -217,6 +218,7 @@ module cmb_seq_fv
   logic      [COUNT_W-1:0] drain_count_r;
   logic      [        1:0] wait_count_r;
   logic                    waiting;
+  logic                    steps_full_r;
 
   always_comb begin
     elem_instr_t as_elem;
@@ -270,6 +272,8 @@ module cmb_seq_fv
       end
     end
   end
+
+  always_ff @(posedge i_clk) steps_full_r <= rst_n && !start && (steps == '1);
 
   // DESIGN STATE
   // The budget proof needs the relation between the executed count and the
@@ -329,6 +333,9 @@ module cmb_seq_fv
   a_budget_state_f :
   assert property (@(posedge i_clk) !rst_n || !busy || budget_ok);
 
+  a_steps_saturates_f :
+  assert property (@(posedge i_clk) !rst_n || !steps_full_r || (steps == '1));
+
 `ifdef FORMAL
   // Reset in the first step, as the bench does
   logic init_r = 1'b1;
@@ -379,6 +386,9 @@ module cmb_seq_fv
   a_no_instance :
   assert property (@(posedge i_clk) disable iff (!rst_n)
     done_pulse |-> (err_code == ERR_NO_INSTANCE) == empty_run_r && !(empty_run_r && aborted));
+
+  a_steps_saturates :
+  assert property (@(posedge i_clk) disable iff (!rst_n) steps == '1 && !start |=> steps == '1);
 `endif
 
 endmodule

@@ -198,7 +198,9 @@ module cmb_regfile
   assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped_diag)
                       | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST))
                       | (acc_wdata[CTRL_START] & (i_fuse_busy | i_chain_busy))
-                      | ($countones(acc_wdata[CTRL_RESUME:CTRL_START]) > 1);
+                      | ($countones(
+      acc_wdata[CTRL_RESUME:CTRL_START]
+  ) > 1);
 
   // Option blocks map disjoint ranges, so at most one of them hits.
   reg_rsp_t blk_rsp;
@@ -206,7 +208,7 @@ module cmb_regfile
 
   assign o_reg_req.valid = acc_valid;
   assign o_reg_req.write = acc_write;
-  assign o_reg_req.addr  = acc_addr;
+  assign o_reg_req.addr = acc_addr;
   assign o_reg_req.wdata = acc_wdata;
 
   always_comb begin
@@ -447,7 +449,7 @@ module cmb_regfile
         run_cycles_r <= '0;
         inst_fail_r  <= '0;
       end else if (busy_r) begin
-        run_cycles_r <= run_cycles_r + 1'b1;
+        run_cycles_r <= (run_cycles_r == '1) ? run_cycles_r : run_cycles_r + 1'b1;
         // The retest pass reports only its own fails.
         inst_fail_r  <= (i_pass_start ? '0 : inst_fail_r) | i_fail_vec;
         if (i_done_pulse) begin
@@ -526,6 +528,10 @@ module cmb_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> !run_busy);
   a_ucode_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ucode_we |-> !run_busy);
+  a_run_cycles_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (run_cycles_r == '1) && !start_accept |=> (run_cycles_r == '1))
+  else $error("RUN_CYCLES wrapped");
 
   // Every ABORT accepted while STATUS reads busy ends the run aborted, unless
   // the run ends with error 6

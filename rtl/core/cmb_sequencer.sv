@@ -12,7 +12,7 @@ module cmb_sequencer
     // Only the program source, algorithm and retest fields of MODE act here.
     input mode_reg_t               i_mode,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    i_retest_en,  // retest allowed in this build
+    input logic                    i_retest_en,    // retest allowed in this build
     input logic      [ STEP_W-1:0] i_step_budget,
     input logic                    i_ucode_we,
     input logic      [   PC_W-1:0] i_ucode_addr,
@@ -28,7 +28,7 @@ module cmb_sequencer
     output logic                             o_grp_next,
     output logic                             o_run_active,
     output logic                             o_run_start,
-    output logic                             o_rewind,     // scheduler back to the first group
+    output logic                             o_rewind,         // scheduler back to the first group
 
     // passes, fail capture and repair
     input  logic i_capture_idle,  // fail capture holds nothing
@@ -82,7 +82,7 @@ module cmb_sequencer
   logic                        run_start_r;
   logic                        grp_last_r;
   logic                        rom_run_r;
-  logic                        retest_r;       // a retest pass is still to come
+  logic                        retest_r;  // a retest pass is still to come
   logic                        retest_pass_r;
   logic                        pass_start_r;
   logic                        pass_end_r;
@@ -189,13 +189,13 @@ module cmb_sequencer
   // RUN CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= ST_IDLE;
-      drain_left_r <= '0;
-      final_r      <= 1'b0;
-      err_code_r   <= ERR_NONE;
-      aborted_r    <= 1'b0;
-      run_start_r  <= 1'b0;
-      grp_last_r   <= 1'b0;
+      state_r       <= ST_IDLE;
+      drain_left_r  <= '0;
+      final_r       <= 1'b0;
+      err_code_r    <= ERR_NONE;
+      aborted_r     <= 1'b0;
+      run_start_r   <= 1'b0;
+      grp_last_r    <= 1'b0;
       rom_run_r     <= 1'b0;
       retest_r      <= 1'b0;
       retest_pass_r <= 1'b0;
@@ -365,7 +365,7 @@ module cmb_sequencer
     end else if (take) begin
       pc_r <= dec_pc;
       if (exec) begin
-        steps_r       <= steps_r + 1'b1;
+        steps_r       <= (steps_r == '1) ? steps_r : steps_r + 1'b1;
         group_steps_r <= group_steps_r + 1'b1;
         at_budget_r   <= (group_steps_r == budget_m1_r);
       end
@@ -396,7 +396,9 @@ module cmb_sequencer
 
   always_comb begin
     slot_nxt = SLOT_IDLE;
-    if (state_r == ST_START && step && !abort) begin
+    // The retest pass sends its clear slot also under an ABORT, because its pass
+    // start has already cleared INST_FAIL and the log, and FAIL_COUNT must agree.
+    if (state_r == ST_START && step && (!abort || retest_pass_r)) begin
       slot_nxt.clear = 1'b1;
     end else if (state_r == ST_RUN && step && !abort && elem_active) begin
       slot_nxt = elem_slot;
@@ -552,6 +554,16 @@ module cmb_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done_pulse && o_err_code == ERR_NO_INSTANCE |-> !o_aborted)
   else $error("run ended with error 6 and aborted");
+
+  a_retest_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_START && retest_pass_r |-> step)
+  else $error("retest pass start held, its clear slot would be lost under an ABORT");
+
+  a_steps_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (steps_r == '1) && !(state_r == ST_IDLE && i_start) |=> (steps_r == '1))
+  else $error("STEPS wrapped");
 `endif
 
 endmodule

@@ -239,7 +239,9 @@ module cmb_collector
   assign o_fifo_pop = pop_r;
 
   // COUNTERS
-  // An ABORT written together with RESUME wins, so the log stays readable.
+  // A CTRL write carries one command, and stopped falls as an ABORT arrives,
+  // so RESUME never meets an abort here. If it did, the abort would win and
+  // the log would stay readable.
   logic                  stopped_r;
   logic                  resume_ok;
   logic                  log_clear;
@@ -437,6 +439,19 @@ module cmb_collector
   a_start_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_start |-> (vec_empty && read_idle))
   else $error("cmb_collector: pass starts with fails of the last one pending");
+
+  // Both counters never fall until the next pass start, so they stay at all ones
+  a_log_overflow_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pass_start |=> overflow_r >= $past(
+      overflow_r
+  ))
+  else $error("cmb_collector: LOG_OVERFLOW wrapped");
+
+  a_log_total_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pass_start |=> total_r >= $past(
+      total_r
+  ))
+  else $error("cmb_collector: LOG_TOTAL wrapped");
 `endif
 
 endmodule

@@ -530,6 +530,7 @@ module cmb_fuse_ctrl
   endfunction
 
   localparam int unsigned WAIT_BOUND = chain_length() + 16;
+  localparam int unsigned RETRY_MAX = (1 << RETRY_W) - 1;
 
   // Chain handshake state
   logic        rotation_r;  // opened, not yet closed
@@ -655,6 +656,21 @@ module cmb_fuse_ctrl
 
   a_pending_means_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> o_busy);
+
+  // FUSE_STATUS.attempts holds at 15, and the count behind it never passes 16
+  logic [RETRY_W-1:0] attempts_seen;
+
+  assign attempts_seen = (attempts_r > ATTEMPT_W'(RETRY_MAX)) ? RETRY_W'(RETRY_MAX)
+                       : attempts_r[RETRY_W-1:0];
+
+  a_attempts_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_por_n)
+    load_end |=> last_attempts_r == $past(
+      attempts_seen
+  ));
+
+  a_attempts_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(attempts_r) <= RETRY_MAX + 1);
 `endif
 
 endmodule

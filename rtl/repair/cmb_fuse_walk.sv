@@ -186,6 +186,13 @@ module cmb_fuse_walk
   // the controller, so an instance at or below the one before is corrupt.
   assign order_bad = any_record_r && (i_rd.data[INST_W-1:0] <= inst_r);
 
+  // SCAN COUNTS
+  // Both hold at all ones, which the 256-word array cannot reach (at most 36
+  // segments and 63 records).
+  logic [FUSE_COUNT_W:0] records_sum;
+
+  assign records_sum = {1'b0, records_r} + (FUSE_COUNT_W + 1)'(len_r[FUSE_LEN_W-1:2]);
+
   // WALK
   always_comb begin
     state_nxt          = state_r;
@@ -342,8 +349,10 @@ module cmb_fuse_walk
                 if (cut_r) begin
                   cut_seen_nxt = 1'b1;
                 end else begin
-                  segments_nxt = segments_r + 1'b1;
-                  records_nxt  = records_r + FUSE_COUNT_W'(len_r[FUSE_LEN_W-1:2]);
+                  if (segments_r != '1) begin
+                    segments_nxt = segments_r + 1'b1;
+                  end
+                  records_nxt = records_sum[FUSE_COUNT_W] ? '1 : records_sum[FUSE_COUNT_W-1:0];
                 end
               end else begin
                 pos_nxt = pos_r + 1'b1;
@@ -582,6 +591,19 @@ module cmb_fuse_walk
   a_header_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     header_nxt != header_r |-> header_nxt > header_r || state_r == WALK_IDLE);
+
+  // The scan counts never fall until the next attempt, so they stay at all ones
+  a_segments_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(state_r == WALK_IDLE && i_start) |=> segments_r >= $past(
+      segments_r
+  ));
+
+  a_records_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(state_r == WALK_IDLE && i_start) |=> records_r >= $past(
+      records_r
+  ));
 `endif
 
 endmodule

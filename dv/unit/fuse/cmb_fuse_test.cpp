@@ -544,8 +544,10 @@ class Bench {
            "%s: FUSE_STATUS 0x%04x, model %s (%s)", label, st,
            corrupt ? "corrupt" : (good ? "good" : "blank"), model.reason.c_str());
     const uint32_t attempts = corrupt ? (retry & 0xF) + 1 : 1;
-    expect(((st & CMB_FUSE_STATUS_ATTEMPTS_MASK) >> CMB_FUSE_STATUS_ATTEMPTS_SHIFT) == attempts,
-           "%s: FUSE_STATUS 0x%04x, %u attempts expected", label, st, attempts);
+    const uint32_t attempts_read = std::min<uint32_t>(attempts, 15);  // field saturates
+    expect(((st & CMB_FUSE_STATUS_ATTEMPTS_MASK) >> CMB_FUSE_STATUS_ATTEMPTS_SHIFT) ==
+               attempts_read,
+           "%s: FUSE_STATUS 0x%04x, %u attempts expected", label, st, attempts_read);
     const uint32_t image = rd(CMB_REG_FUSE_IMAGE);
     if (!corrupt) {
       expect(image == model.fuse_image_reg(), "%s: FUSE_IMAGE 0x%08x, model 0x%08x", label, image,
@@ -776,6 +778,19 @@ void case_blank_and_interrupted(Bench& bench, std::mt19937_64& random) {
   const fuse::LoadResult cut = bench.load(image.raw, "interrupted");
   expect(cut.interrupted && !cut.corrupt(), "model: not interrupted");
   expect(bench.chain.opens == 2, "%u rotations for two committed segments", bench.chain.opens);
+  end_case();
+}
+
+// Sixteen attempts read back as 15
+void case_attempts_saturate(Bench& bench, std::mt19937_64& random) {
+  begin_case("load_attempts_saturate");
+  bench.timing(1, 3, 0x000F);
+  fuse::Image image;
+  image.append({{3, random_word(random, bench.spares[3])},
+                {1, random_word(random, bench.spares[1])}});
+  const fuse::LoadResult model = bench.load(image.raw, "sixteen attempts");
+  expect(model.corrupt(), "model: descending records not corrupt");
+  expect(bench.chain.opens == 16, "%u rotations in sixteen attempts", bench.chain.opens);
   end_case();
 }
 
@@ -1024,6 +1039,7 @@ int main(int argc, char** argv) {
   case_blank_and_interrupted(bench, random);
   case_program(bench, random);
   case_random_loads(bench, random, random_count);
+  case_attempts_saturate(bench, random);
 
   bench.top->final();
   std::printf("%d passed, %d failed\n", passed, failed);
