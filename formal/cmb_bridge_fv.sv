@@ -24,6 +24,8 @@ module cmb_bridge_fv
   logic              tck_pick;
   logic              clk_pick;
   logic              tck_rst_n;
+  logic              rst_pin_n;
+  logic              por_pin_n;
   logic              core_rst_raw_n;
   logic              cmd_valid;
   logic              cmd_write;
@@ -37,7 +39,9 @@ module cmb_bridge_fv
   assign tck_pick       = !(i_stim[0] & i_stim[1]);
   assign clk_pick       = !i_stim[2];
   assign tck_rst_n      = !init && (|i_stim[8:3]);
-  assign core_rst_raw_n = !init && (|i_stim[14:9]);
+  assign rst_pin_n      = !init && (|i_stim[14:9]);
+  assign por_pin_n      = !init && (|i_stim[33:28]);
+  assign core_rst_raw_n = rst_pin_n && por_pin_n;
   assign cmd_valid      = i_stim[15];
   assign cmd_write      = i_stim[16];
   assign cmd_free       = i_stim[19:17];
@@ -97,22 +101,24 @@ module cmb_bridge_fv
   assign cmd_wdata = REG_DATA_W'({cmd_free, 1'b1, cmd_tag});
 
   cmb_bridge_tck u_tck (
-      .i_tck           (tck),
-      .i_rst_n         (tck_rst_n),
-      .i_cmd_valid     (cmd_valid),
-      .i_cmd_write     (cmd_write),
-      .i_cmd_addr      (cmd_addr),
-      .i_cmd_wdata     (cmd_wdata),
-      .o_rsp           (rsp),
-      .i_core_rst_raw_n(core_rst_raw_n),
-      .o_req           (tck_req),
-      .o_req_write     (tck_write),
-      .o_req_addr      (tck_addr),
-      .o_req_wdata     (tck_wdata),
-      .i_ack           (core_ack),
-      .i_ack_met_reset (core_met_reset),
-      .i_ack_err       (core_err),
-      .i_ack_rdata     (core_rdata)
+      .i_tck          (tck),
+      .i_rst_n        (tck_rst_n),
+      .i_rst_raw_n    (tck_rst_n),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd_write    (cmd_write),
+      .i_cmd_addr     (cmd_addr),
+      .i_cmd_wdata    (cmd_wdata),
+      .o_rsp          (rsp),
+      .i_rst_pin_n    (rst_pin_n),
+      .i_por_pin_n    (por_pin_n),
+      .o_req          (tck_req),
+      .o_req_write    (tck_write),
+      .o_req_addr     (tck_addr),
+      .o_req_wdata    (tck_wdata),
+      .i_ack          (core_ack),
+      .i_ack_met_reset(core_met_reset),
+      .i_ack_err      (core_err),
+      .i_ack_rdata    (core_rdata)
   );
 
   // CORE SIDE
@@ -226,15 +232,19 @@ module cmb_bridge_fv
     end
   end
 
-  // A response of the watched command that claims no reset
+  // A response of the watched command that claims no reset. The response
+  // shows core_reset also while the core is in reset now, so a refusal is told
+  // by the stored bit.
   logic watch_clean_done;
   logic watch_cut_done;
+  logic refused;
 
-  assign watch_clean_done = last_watched_r && rsp.done && !rsp.met_reset && !rsp.core_reset;
-  assign watch_cut_done = last_watched_r && rsp.done && !rsp.met_reset && rsp.core_reset;
+  assign refused          = u_tck.rsp_r.core_reset;
+  assign watch_clean_done = last_watched_r && rsp.done && !rsp.met_reset && !refused;
+  assign watch_cut_done   = last_watched_r && rsp.done && !rsp.met_reset && refused;
 
   // Activity seen by the bench
-  assign o_events = {watch_cut_done, watch_clean_done, watch_perform, accept};
+  assign o_events         = {watch_cut_done, watch_clean_done, watch_perform, accept};
 
   // PROPERTIES, PROOF FORM
   // Immediate assertions and single-expression properties for SymbiYosys.

@@ -68,10 +68,10 @@ module cmb_pnr_top
 
   // ROM PORTS
   // The build has no ROM, so its ports are tied off.
-  logic         [       0:0]                   rom_ce_unused;
-  logic         [       0:0][ADDR_W_MAX-1:0]   rom_addr_unused;
-  logic         [       0:0]                   rom_test_mode_unused;
-  logic         [       0:0][DATA_W_MAX-1:0]   fn_rom_rdata_unused;
+  logic [0:0]                 rom_ce_unused;
+  logic [0:0][ADDR_W_MAX-1:0] rom_addr_unused;
+  logic [0:0]                 rom_test_mode_unused;
+  logic [0:0][DATA_W_MAX-1:0] fn_rom_rdata_unused;
 
   cmb_top u_top (
       .i_clk           (i_clk),
@@ -182,11 +182,13 @@ module cmb_pnr_top
 `ifndef SYNTHESIS
   initial begin
     for (int unsigned i = 0; i < NUM_INST; i++) begin
+      a_macro_shape :
       assert ((cmb_cfg_pkg::INST[i].depth == 256 && cmb_cfg_pkg::INST[i].width == 32) ||
               (cmb_cfg_pkg::INST[i].depth == 64 && cmb_cfg_pkg::INST[i].width == 21) ||
               (cmb_cfg_pkg::INST[i].depth == 128 && cmb_cfg_pkg::INST[i].width == 64) ||
               (cmb_cfg_pkg::INST[i].depth == 2048 && cmb_cfg_pkg::INST[i].width == 39))
       else $fatal(1, "instance %0d has no fakeram macro of its shape", i);
+      a_no_spares :
       assert (cmb_cfg_pkg::INST[i].spare_rows == 0 && cmb_cfg_pkg::INST[i].spare_cols == 0)
       else $fatal(1, "instance %0d has spares, but the macros have none", i);
     end

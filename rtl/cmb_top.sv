@@ -120,23 +120,24 @@ module cmb_top
   cmb_tap_access #(
       .IDCODE(IDCODE)
   ) u_tap_access (
-      .i_tck           (i_tck),
-      .i_tms           (i_tms),
-      .i_tdi           (i_tdi),
-      .i_trst_n        (i_trst_n),
-      .o_tdo           (o_tdo),
-      .o_tdo_en        (o_tdo_en),
-      .i_clk           (i_clk),
-      .i_rst_n         (core_rst_n),
-      .i_core_rst_raw_n(core_rst_raw_n),
-      .o_req           (tap_req),
-      .o_req_write     (tap_write),
-      .o_req_addr      (tap_addr),
-      .o_req_wdata     (tap_wdata),
-      .i_gnt           (tap_gnt),
-      .i_ack           (tap_ack),
-      .i_ack_rdata     (tap_rdata),
-      .i_ack_err       (tap_err)
+      .i_tck      (i_tck),
+      .i_tms      (i_tms),
+      .i_tdi      (i_tdi),
+      .i_trst_n   (i_trst_n),
+      .o_tdo      (o_tdo),
+      .o_tdo_en   (o_tdo_en),
+      .i_clk      (i_clk),
+      .i_rst_n    (core_rst_n),
+      .i_rst_pin_n(i_rst_n),
+      .i_por_pin_n(i_por_n),
+      .o_req      (tap_req),
+      .o_req_write(tap_write),
+      .o_req_addr (tap_addr),
+      .o_req_wdata(tap_wdata),
+      .i_gnt      (tap_gnt),
+      .i_ack      (tap_ack),
+      .i_ack_rdata(tap_rdata),
+      .i_ack_err  (tap_err)
   );
 
   if (HAS_APB) begin : g_apb

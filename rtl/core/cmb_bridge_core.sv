@@ -161,12 +161,15 @@ module cmb_bridge_core
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_ack_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ack_r && !req_seen |=> !ack_r)
   else $error("ack raised without a request");
 
+  a_ack_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r && req_seen |=> ack_r)
   else $error("ack dropped while request high");
 
+  a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req && !i_gnt |=> o_req && $stable(
       o_req_write
   ) && $stable(
@@ -176,18 +179,23 @@ module cmb_bridge_core
   ))
   else $error("register request withdrawn or changed before grant");
 
+  a_gnt_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> o_req)
   else $error("grant without request");
 
+  a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> state_r == CORE_WAIT)
   else $error("register ack not expected");
 
+  a_not_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> !fresh_r)
   else $error("request performed while fresh from reset");
 
+  a_ack_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(ack_r) |-> !dropped_r)
   else $error("ack raised for a dropped request");
 
+  a_rsp_frozen :
   assert property (@(posedge i_clk) ack_r || !i_rst_n |=> $stable(
       met_reset_r
   ) && $stable(

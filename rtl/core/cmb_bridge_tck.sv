@@ -4,12 +4,14 @@ module cmb_bridge_tck
 (
     input  logic                         i_tck,
     input  logic                         i_rst_n,
+    input  logic                         i_rst_raw_n,      // TAP reset ahead of its synchronizer
     input  logic                         i_cmd_valid,
     input  logic                         i_cmd_write,
     input  logic        [REG_ADDR_W-1:0] i_cmd_addr,
     input  logic        [REG_DATA_W-1:0] i_cmd_wdata,
     output regacc_rsp_t                  o_rsp,
-    input  logic                         i_core_rst_raw_n,
+    input  logic                         i_rst_pin_n,
+    input  logic                         i_por_pin_n,
     output logic                         o_req,
     output logic                         o_req_write,
     output logic        [REG_ADDR_W-1:0] o_req_addr,
@@ -23,7 +25,8 @@ module cmb_bridge_tck
   localparam regacc_rsp_t RSP_AFTER_RESET = '{met_reset: 1'b1, default: '0};
 
   logic                         ack_seen;
-  logic                         core_rst_n_seen;
+  logic                         rst_pin_seen_n;
+  logic                         por_pin_seen_n;
   logic                         core_in_reset;
   logic                         accept;
   logic                         response;
@@ -44,17 +47,19 @@ module cmb_bridge_tck
 
   // SYNCHRONIZERS
   // These synchronizers take no reset. After a TAP reset the TCK side must see
-  // the true ack and core reset levels at once, not a reset value.
+  // the true ack and core reset levels at once, not a reset value. The two
+  // reset pins are combined after their synchronizers, because an AND in
+  // front of them can glitch high when one pin rises as the other falls.
   cmb_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_sync (
       .i_clk  (i_tck),
       .i_rst_n(1'b1),
-      .i_async({i_ack, i_core_rst_raw_n}),
-      .o_sync ({ack_seen, core_rst_n_seen})
+      .i_async({i_ack, i_rst_pin_n, i_por_pin_n}),
+      .o_sync ({ack_seen, rst_pin_seen_n, por_pin_seen_n})
   );
 
-  assign core_in_reset = !core_rst_n_seen;
+  assign core_in_reset = !(rst_pin_seen_n && por_pin_seen_n);
 
   // HANDSHAKE
   // The request rises one TCK after the command is held, so the command is
@@ -121,8 +126,9 @@ module cmb_bridge_tck
 
   // OUTPUTS
   always_comb begin
-    o_rsp         = rsp_r;
-    o_rsp.pending = pending_r;
+    o_rsp            = rsp_r;
+    o_rsp.pending    = pending_r;
+    o_rsp.core_reset = rsp_r.core_reset || core_in_reset;
   end
 
   assign o_req       = req_r;
@@ -132,11 +138,19 @@ module cmb_bridge_tck
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_tck) disable iff (!i_rst_n)
+  // The synchronized reset is unknown for the first two TCK edges after
+  // power-up, so the checks also stop while the reset ahead of it is asserted.
+  logic checks_off;
+
+  assign checks_off = !i_rst_n || !i_rst_raw_n;
+
+  a_req_held :
+  assert property (@(posedge i_tck) disable iff (checks_off)
     req_r && !ack_seen && !core_in_reset |=> req_r)
   else $error("request dropped before ack");
 
-  assert property (@(posedge i_tck) disable iff (!i_rst_n) req_r |=> !req_r || ($stable(
+  a_cmd_stable :
+  assert property (@(posedge i_tck) disable iff (checks_off) req_r |=> !req_r || ($stable(
       write_r
   ) && $stable(
       addr_r
@@ -145,17 +159,45 @@ module cmb_bridge_tck
   )))
   else $error("command changed while request high");
 
-  assert property (@(posedge i_tck) disable iff (!i_rst_n) !req_r && ack_seen |=> !req_r)
+  a_req_after_ack_low :
+  assert property (@(posedge i_tck) disable iff (checks_off) !req_r && ack_seen |=> !req_r)
   else $error("request raised before ack fell");
 
-  assert property (@(posedge i_tck) disable iff (!i_rst_n) req_r |-> pending_r)
+  a_req_pending :
+  assert property (@(posedge i_tck) disable iff (checks_off) req_r |-> pending_r)
   else $error("request high without a pending command");
 
-  assert property (@(posedge i_tck) disable iff (!i_rst_n) pending_r |-> !rsp_r.done)
+  a_pending_not_done :
+  assert property (@(posedge i_tck) disable iff (checks_off) pending_r |-> !rsp_r.done)
   else $error("response valid while command pending");
 
-  assert property (@(posedge i_tck) disable iff (!i_rst_n) rsp_r.reserved == '0 && !rsp_r.pending)
+  a_rsp_reserved :
+  assert property (@(posedge i_tck) disable iff (checks_off) rsp_r.reserved == '0 && !rsp_r.pending)
   else $error("response register holds reserved bits");
+
+  a_core_reset_shown :
+  assert property (@(posedge i_tck) core_in_reset |-> o_rsp.core_reset)
+  else $error("core in reset but core_reset clear in the response");
+
+  a_core_reset_refused :
+  assert property (@(posedge i_tck) disable iff (checks_off)
+    rsp_r.core_reset |-> rsp_r.done && rsp_r.error && rsp_r.rdata == '0)
+  else $error("stored core_reset without a refused request");
+
+  // A pin that moves at the sampling edge can be taken either way, so the pin
+  // levels are checked only where they held for two edges
+  a_pins_seen_high :
+  assert property (@(posedge i_tck) (i_rst_pin_n && i_por_pin_n) ##1 (i_rst_pin_n && i_por_pin_n)
+    |-> ##1 !core_in_reset)
+  else $error("core reset seen while both reset pins were high");
+
+  a_pins_seen_low :
+  assert property (@(posedge i_tck) !i_rst_pin_n ##1 !i_rst_pin_n |-> ##1 core_in_reset)
+  else $error("i_rst_n low but core reset not seen");
+
+  a_por_seen_low :
+  assert property (@(posedge i_tck) !i_por_pin_n ##1 !i_por_pin_n |-> ##1 core_in_reset)
+  else $error("i_por_n low but core reset not seen");
 `endif
 
 endmodule

@@ -15,7 +15,8 @@ module cmb_tap_access
     output logic                  o_tdo_en,
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    input  logic                  i_core_rst_raw_n,
+    input  logic                  i_rst_pin_n,
+    input  logic                  i_por_pin_n,
     output logic                  o_req,
     output logic                  o_req_write,
     output logic [REG_ADDR_W-1:0] o_req_addr,
@@ -26,7 +27,7 @@ module cmb_tap_access
     input  logic                  i_ack_err
 );
 
-  logic                         trst_sync_n;
+  logic                         tck_rst_raw_n;
   logic                         tck_rst_n;
   logic        [      IR_W-1:0] ir;
   logic                         test_logic_reset;
@@ -49,13 +50,20 @@ module cmb_tap_access
   logic        [REG_DATA_W-1:0] core_rdata;
 
   // TCK RESET
-  cmb_rst_sync u_trst_sync (
-      .i_clk  (i_tck),
-      .i_rst_n(i_trst_n),
-      .o_rst_n(trst_sync_n)
-  );
+  // TRST, and the Test-Logic-Reset state that it forces, can change anywhere in
+  // a TCK cycle. The reset is synchronized on assertion as well as release, so
+  // every register sees it change at the same edge, two TCK edges late. The
+  // first Capture-DR comes three edges after Test-Logic-Reset at the earliest.
+  assign tck_rst_raw_n = i_trst_n && !test_logic_reset;
 
-  assign tck_rst_n = trst_sync_n && !test_logic_reset;
+  cmb_sync #(
+      .WIDTH(1)
+  ) u_tck_rst_sync (
+      .i_clk  (i_tck),
+      .i_rst_n(1'b1),
+      .i_async(tck_rst_raw_n),
+      .o_sync (tck_rst_n)
+  );
 
   // TAP
   cmb_tap_ctrl u_ctrl (
@@ -93,22 +101,24 @@ module cmb_tap_access
 
   // BRIDGE
   cmb_bridge_tck u_bridge_tck (
-      .i_tck           (i_tck),
-      .i_rst_n         (tck_rst_n),
-      .i_cmd_valid     (cmd_valid),
-      .i_cmd_write     (cmd_write),
-      .i_cmd_addr      (cmd_addr),
-      .i_cmd_wdata     (cmd_wdata),
-      .o_rsp           (rsp),
-      .i_core_rst_raw_n(i_core_rst_raw_n),
-      .o_req           (tck_req),
-      .o_req_write     (tck_write),
-      .o_req_addr      (tck_addr),
-      .o_req_wdata     (tck_wdata),
-      .i_ack           (core_ack),
-      .i_ack_met_reset (core_met_reset),
-      .i_ack_err       (core_err),
-      .i_ack_rdata     (core_rdata)
+      .i_tck          (i_tck),
+      .i_rst_n        (tck_rst_n),
+      .i_rst_raw_n    (tck_rst_raw_n),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd_write    (cmd_write),
+      .i_cmd_addr     (cmd_addr),
+      .i_cmd_wdata    (cmd_wdata),
+      .o_rsp          (rsp),
+      .i_rst_pin_n    (i_rst_pin_n),
+      .i_por_pin_n    (i_por_pin_n),
+      .o_req          (tck_req),
+      .o_req_write    (tck_write),
+      .o_req_addr     (tck_addr),
+      .o_req_wdata    (tck_wdata),
+      .i_ack          (core_ack),
+      .i_ack_met_reset(core_met_reset),
+      .i_ack_err      (core_err),
+      .i_ack_rdata    (core_rdata)
   );
 
   cmb_bridge_core u_bridge_core (
@@ -134,11 +144,31 @@ module cmb_tap_access
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_cmd_in_regacc :
   assert property (@(posedge i_tck) disable iff (!tck_rst_n) cmd_valid |-> ir == IR_REGACC)
   else $error("register command outside REGACC");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_rst_raw_n |-> !o_req)
-  else $error("register request while core reset pin low");
+  a_no_req_pin_reset :
+  assert property (@(posedge i_clk) !(i_rst_pin_n && i_por_pin_n) |=> !o_req)
+  else $error("register request while a core reset pin is low");
+
+  // TRST can move at the sampling edge and be taken either way, so its level is
+  // checked only where it held for two edges
+  a_tck_rst_tlr :
+  assert property (@(posedge i_tck) test_logic_reset |-> ##2 !tck_rst_n)
+  else $error("TCK reset not asserted two edges after Test-Logic-Reset");
+
+  a_tck_rst_trst :
+  assert property (@(posedge i_tck) !i_trst_n ##1 !i_trst_n |-> ##1 !tck_rst_n)
+  else $error("TCK reset not asserted two edges after TRST");
+
+  a_tck_rst_release :
+  assert property (@(posedge i_tck) tck_rst_raw_n ##1 tck_rst_raw_n |-> ##1 tck_rst_n)
+  else $error("TCK reset asserted without TRST or Test-Logic-Reset");
+
+  a_tck_rst_no_scan :
+  assert property (@(posedge i_tck) disable iff (!i_trst_n) !tck_rst_n |-> !capture_dr && !update_dr)
+  else $error("TCK reset met a Capture-DR or Update-DR");
 `endif
 
 endmodule

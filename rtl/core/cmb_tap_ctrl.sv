@@ -125,15 +125,18 @@ module cmb_tap_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Five TMS ones reach Test-Logic-Reset from any state
+  a_tms_reset :
   assert property (@(posedge i_tck) disable iff (!i_trst_n)
     i_tms ##1 i_tms ##1 i_tms ##1 i_tms ##1 i_tms |=> state_r == TAP_TEST_LOGIC_RESET)
   else $error("TAP not in Test-Logic-Reset after five TMS ones");
 
+  a_tlr_idcode :
   assert property (@(posedge i_tck) disable iff (!i_trst_n)
     state_r == TAP_TEST_LOGIC_RESET |=> ir_r == IR_IDCODE)
   else $error("IR not IDCODE after Test-Logic-Reset");
 
   // A TRST pulse between two edges also changes the IR and leaves Test-Logic-Reset
+  a_ir_stable :
   assert property (@(posedge i_tck) disable iff (!i_trst_n)
     (state_r != TAP_UPDATE_IR) && (state_r != TAP_TEST_LOGIC_RESET)
       |=> $stable(
@@ -141,6 +144,7 @@ module cmb_tap_ctrl
   ) || (state_r == TAP_TEST_LOGIC_RESET))
   else $error("IR changed outside Update-IR");
 
+  a_ir_capture :
   assert property (@(posedge i_tck) disable iff (!i_trst_n)
     state_r == TAP_CAPTURE_IR |=> ir_shift_r == IR_CAPTURE)
   else $error("IR capture value wrong");

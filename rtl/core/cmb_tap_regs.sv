@@ -65,15 +65,18 @@ module cmb_tap_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_idcode_lsb :
   assert property (@(posedge i_tck) disable iff (!i_rst_n)
     i_capture_dr && (i_ir == IR_IDCODE) |=> dr_shift_r[0])
   else $error("IDCODE captured with LSB 0");
 
+  a_dr_strobes :
   assert property (@(posedge i_tck) disable iff (!i_rst_n) $onehot0(
       {i_capture_dr, i_shift_dr, i_update_dr}
   ))
   else $error("DR strobes overlap");
 
+  a_rsp_reserved :
   assert property (@(posedge i_tck) disable iff (!i_rst_n)
     i_capture_dr && (i_ir == IR_REGACC) |=> dr_shift_r[REGACC_DR_W-1-:7] == '0)
   else $error("reserved response bits not zero");

@@ -24,6 +24,7 @@ module cmb_rst_sync #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
+    a_stages :
     assert (STAGES >= 2)
     else $error("cmb_rst_sync needs at least two stages");
   end

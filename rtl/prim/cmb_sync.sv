@@ -25,6 +25,7 @@ module cmb_sync #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
+    a_stages :
     assert (STAGES >= 2)
     else $error("cmb_sync needs at least two stages");
   end

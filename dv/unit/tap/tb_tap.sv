@@ -37,6 +37,7 @@ module tb_tap;
   localparam int unsigned RSP_CORE_RESET = 34;
   localparam int unsigned RSP_ERROR = 33;
   localparam int unsigned RSP_DONE = 32;
+  localparam bit [43:0] CORE_RESET_BIT = 44'(1) << RSP_CORE_RESET;
 
   // REGISTER SPACE OF THE RESPONDER
   localparam bit [9:0] RO_LAST = 10'h00F;  // writes below and here are refused
@@ -50,6 +51,8 @@ module tb_tap;
   logic        tdo;
   logic        tdo_en;
   logic        clk;
+  logic        rst_pin_n;
+  logic        por_pin_n;
   logic        core_rst_raw_n;
   logic        core_rst_n;
   logic        req;
@@ -61,6 +64,8 @@ module tb_tap;
   logic [31:0] ack_rdata;
   logic        ack_err;
 
+  assign core_rst_raw_n = rst_pin_n && por_pin_n;
+
   cmb_rst_sync u_core_rst_sync (
       .i_clk  (clk),
       .i_rst_n(core_rst_raw_n),
@@ -70,23 +75,24 @@ module tb_tap;
   cmb_tap_access #(
       .IDCODE(TB_IDCODE)
   ) dut (
-      .i_tck           (tck),
-      .i_tms           (tms),
-      .i_tdi           (tdi),
-      .i_trst_n        (trst_n),
-      .o_tdo           (tdo),
-      .o_tdo_en        (tdo_en),
-      .i_clk           (clk),
-      .i_rst_n         (core_rst_n),
-      .i_core_rst_raw_n(core_rst_raw_n),
-      .o_req           (req),
-      .o_req_write     (req_write),
-      .o_req_addr      (req_addr),
-      .o_req_wdata     (req_wdata),
-      .i_gnt           (gnt),
-      .i_ack           (ack),
-      .i_ack_rdata     (ack_rdata),
-      .i_ack_err       (ack_err)
+      .i_tck      (tck),
+      .i_tms      (tms),
+      .i_tdi      (tdi),
+      .i_trst_n   (trst_n),
+      .o_tdo      (tdo),
+      .o_tdo_en   (tdo_en),
+      .i_clk      (clk),
+      .i_rst_n    (core_rst_n),
+      .i_rst_pin_n(rst_pin_n),
+      .i_por_pin_n(por_pin_n),
+      .o_req      (req),
+      .o_req_write(req_write),
+      .o_req_addr (req_addr),
+      .o_req_wdata(req_wdata),
+      .i_gnt      (gnt),
+      .i_ack      (ack),
+      .i_ack_rdata(ack_rdata),
+      .i_ack_err  (ack_err)
   );
 
   // RANDOM NUMBERS
@@ -466,12 +472,14 @@ module tb_tap;
     bit [43:0] rsp;
     test_begin("power_on_both_resets");
     trst_n = 1'b0;
-    core_rst_raw_n = 1'b0;
+    rst_pin_n = 1'b0;
+    por_pin_n = 1'b0;
     tck = 1'b0;
     repeat (6) clock_tms(1'b1);
     #(20 * CLK_HALF);
-    watch_no_req   = 1'b1;
-    core_rst_raw_n = 1'b1;
+    watch_no_req = 1'b1;
+    rst_pin_n = 1'b1;
+    por_pin_n = 1'b1;
     #(3 * TCK_HALF);
     trst_n = 1'b1;
     idle(100);
@@ -647,6 +655,20 @@ module tb_tap;
     expect_that(perf_log.size() == count, {"request repeated after ", after});
   endtask
 
+  // Read back of the last write, the only access since the count was taken
+  task automatic read_after(input bit [9:0] addr, input int count, input string what);
+    checked_read(addr, what);
+    expect_that(perf_log.size() == count + 1, "access count");
+  endtask
+
+  // Reset pin low at ps after the call for len ps, to be forked
+  task automatic pulse_low(ref logic pin, input int unsigned at, input int unsigned len);
+    #(at);
+    pin = 1'b0;
+    #(len);
+    pin = 1'b1;
+  endtask
+
   task automatic test_dr7_tap_reset(input bit use_trst);
     bit [9:0] addr;
     int       count;
@@ -667,8 +689,7 @@ module tb_tap;
     expect_after_tap_reset();
     idle(50);
     expect_that(perf_log.size() == count, "request repeated after poll");
-    checked_read(addr, "after TAP reset");
-    expect_that(perf_log.size() == count + 1, "access count");
+    read_after(addr, count, "after TAP reset");
     test_end();
   endtask
 
@@ -684,17 +705,16 @@ module tb_tap;
     access (1'b0, addr, 16'h0, last, tag);
     count = perf_log.size();
     #(7 * CLK_HALF);
-    core_rst_raw_n = 1'b0;
+    rst_pin_n = 1'b0;
     #(60 * CLK_HALF);
-    core_rst_raw_n = 1'b1;
+    rst_pin_n = 1'b1;
     #(4 * CLK_HALF);
     watch_no_req = 1'b1;
     expect_quiet(count, "core reset");
     poll(rsp);
     expect_that(rsp == last, $sformatf(
                 "status after core reset %s, before it %s", rsp_str(rsp), rsp_str(last)));
-    checked_read(addr, "after core reset");
-    expect_that(perf_log.size() == count + 1, "access count");
+    read_after(addr, count, "after core reset");
     test_end();
   endtask
 
@@ -706,16 +726,15 @@ module tb_tap;
     odd_writes(3, addr);
     count = perf_log.size();
     watch_no_req = 1'b1;
-    core_rst_raw_n = 1'b0;
+    rst_pin_n = 1'b0;
     trst_n = 1'b0;
     repeat (3) clock_tms(1'b1);
     trst_n = 1'b1;
     #(5 * CLK_HALF);
-    core_rst_raw_n = 1'b1;
+    rst_pin_n = 1'b1;
     expect_quiet(count, "both resets");
     expect_after_tap_reset();
-    checked_read(addr, "after both resets");
-    expect_that(perf_log.size() == count + 1, "access count");
+    read_after(addr, count, "after both resets");
     test_end();
   endtask
 
@@ -786,7 +805,7 @@ module tb_tap;
     n_reset_answer = 0;
     n_performed = 0;
     for (int k = 0; k < 64; k++) begin
-      core_rst_raw_n = 1'b0;
+      rst_pin_n = 1'b0;
       idle(4);
       count = perf_log.size();
       // The command is accepted at the 49th rising TCK edge of the scan
@@ -794,7 +813,7 @@ module tb_tap;
       fork
         begin
           #(rel);
-          core_rst_raw_n = 1'b1;
+          rst_pin_n = 1'b1;
         end
       join_none
       addr = rw_addr();
@@ -814,7 +833,7 @@ module tb_tap;
         expect_that(perf_log.size() == count + 1, $sformatf("k=%0d count", k));
         if (k[0]) mirror[addr] = {tag, 16'(k)};
       end
-      wait (core_rst_raw_n);
+      wait (rst_pin_n);
     end
     $display("  release sweep: %0d core-reset answers, %0d performed", n_reset_answer, n_performed);
     expect_that(n_reset_answer > 0 && n_performed > 0, "sweep did not cross the boundary");
@@ -834,6 +853,7 @@ module tb_tap;
     int unsigned        len;
     int                 count;
     int unsigned        at;
+    bit          [43:0] stored;
     test_begin("core_reset_with_request_in_flight");
     set_ir(INS_REGACC);
     n_normal = 0;
@@ -847,12 +867,7 @@ module tb_tap;
       len = k[0] ? host_range(60 * CLK_HALF, 800 * CLK_HALF) :
           host_range(3 * CLK_HALF, 30 * CLK_HALF);
       fork
-        begin
-          #(at);
-          core_rst_raw_n = 1'b0;
-          #(len);
-          core_rst_raw_n = 1'b1;
-        end
+        pulse_low(rst_pin_n, at, len);
       join_none
       launch(k[1], addr, 16'(k), tag, prior);
       poll_settled(rsp, 10, polls);
@@ -860,6 +875,17 @@ module tb_tap;
                   "k=%0d not settled %s", k, rsp_str(rsp)));
       expect_that(count_tag(tag) <= 1, $sformatf("k=%0d performed %0d times", k, count_tag(tag)));
       expect_that(perf_log.size() <= count + 1, $sformatf("k=%0d invented access", k));
+
+      // A capture during the reset also shows core_reset for the core in reset
+      // now. The poll after the reset shows the stored response alone.
+      wait (rst_pin_n);
+      idle(4);
+      poll(stored);
+      expect_that(
+          stored == rsp || (rsp[RSP_CORE_RESET] && stored == (rsp & ~CORE_RESET_BIT)), $sformatf(
+          "k=%0d response %s after the reset, %s during it", k, rsp_str(stored), rsp_str(rsp)));
+      rsp = stored;
+
       if (rsp[RSP_MET_RESET]) begin
         if (rsp[RSP_CORE_RESET]) n_cancel++;
         else n_met++;
@@ -878,8 +904,6 @@ module tb_tap;
         expect_performed(tag, rsp, $sformatf("k=%0d", k));
       end
       if (k[1] && count_tag(tag) == 1) mirror[addr] = {tag, 16'(k)};
-      wait (core_rst_raw_n);
-      idle(4);
       checked_read(addr, $sformatf("k=%0d follow-up", k));
     end
     $display("  in-flight sweep: %0d normal, %0d met_reset, %0d core_reset", n_normal, n_met,
@@ -917,12 +941,7 @@ module tb_tap;
       len = host_range(TCK_HALF, 3 * TCK_PERIOD);
       if ((at + len) % TCK_HALF < 5) len += 50;
       fork
-        begin
-          #(at);
-          trst_n = 1'b0;
-          #(len);
-          trst_n = 1'b1;
-        end
+        pulse_low(trst_n, at, len);
       join_none
       launch(k[0], addr, 16'(k), tag, prior);
       idle(12);
@@ -1006,6 +1025,85 @@ module tb_tap;
     test_end();
   endtask
 
+  // Status polls while a core reset pin is low, and a command refused then
+  task automatic test_poll_in_core_reset();
+    bit          [43:0] rsp;
+    bit          [43:0] last;
+    bit          [43:0] prior;
+    bit          [43:0] refused;
+    bit          [15:0] tag;
+    bit          [ 9:0] addr;
+    int                 count;
+    int unsigned        violations;
+    test_begin("status_poll_in_core_reset");
+    set_ir(INS_REGACC);
+    addr = rw_addr();
+    access (1'b0, addr, 16'h0, last, tag);
+    count = perf_log.size();
+    violations = req_violations;
+    watch_no_req = 1'b1;
+
+    // i_rst_n alone, i_por_n alone, then the two pins swapping in one step
+    for (int pin = 0; pin < 3; pin++) begin
+      if (pin == 1) por_pin_n = 1'b0;
+      else rst_pin_n = 1'b0;
+      idle(3);
+      poll(rsp);
+      expect_that(rsp == (last | CORE_RESET_BIT), $sformatf(
+                  "pin %0d low: poll %s, before the reset %s", pin, rsp_str(rsp), rsp_str(last)));
+      if (pin == 2) begin
+        rst_pin_n = 1'b1;
+        por_pin_n = 1'b0;
+        poll(rsp);
+        expect_that(rsp == (last | CORE_RESET_BIT), $sformatf("pins swapped: poll %s", rsp_str(rsp)
+                    ));
+      end
+      rst_pin_n = 1'b1;
+      por_pin_n = 1'b1;
+      idle(3);
+      poll(rsp);
+      expect_that(rsp == last, $sformatf(
+                  "pin %0d released: poll %s, before the reset %s", pin, rsp_str(rsp), rsp_str(last)
+                  ));
+    end
+
+    // A command at Update-DR in reset is refused, and the refusal outlasts it
+    refused = '0;
+    refused[RSP_DONE] = 1'b1;
+    refused[RSP_ERROR] = 1'b1;
+    refused[RSP_CORE_RESET] = 1'b1;
+    por_pin_n = 1'b0;
+    idle(3);
+    launch(1'b1, addr, 16'h55AA, tag, prior);
+    must_not_run[tag] = 1'b1;
+    idle(8);
+    poll(rsp);
+    expect_that(rsp == refused, $sformatf("command in reset: poll %s", rsp_str(rsp)));
+    por_pin_n = 1'b1;
+    idle(3);
+    poll(rsp);
+    expect_that(rsp == refused, $sformatf("refusal after the reset: poll %s", rsp_str(rsp)));
+
+    watch_no_req = 1'b0;
+    expect_that(req_violations == violations, "request raised during the core reset");
+    expect_that(perf_log.size() == count, "access performed during the core reset");
+    read_after(addr, count, "after the core reset");
+    test_end();
+  endtask
+
+  // A single Test-Logic-Reset edge, then the shortest path to Capture-DR, which
+  // comes one edge after the synchronized TCK reset ends
+  task automatic test_idcode_after_short_tlr();
+    bit [63:0] dout;
+    test_begin("idcode_after_one_tlr_edge");
+    set_ir(INS_BYPASS);
+    repeat (3) clock_tms(1'b1);
+    clock_tms(1'b0);
+    shift_dr(32, 64'h0, dout);
+    expect_that(dout[31:0] == TB_IDCODE, $sformatf("IDCODE %08h", dout[31:0]));
+    test_end();
+  endtask
+
   task automatic test_no_invented();
     bit [15:0] t;
     int        last;
@@ -1044,7 +1142,8 @@ module tb_tap;
     tdi = 1'b0;
     tck = 1'b0;
     trst_n = 1'b0;
-    core_rst_raw_n = 1'b0;
+    rst_pin_n = 1'b0;
+    por_pin_n = 1'b1;
     exp_state = S_RESET;
     foreach (regs[i]) begin
       regs[i]   = xorshift(rng_host);
@@ -1068,6 +1167,8 @@ module tb_tap;
     test_core_reset_in_flight();
     test_tap_reset_in_flight(1'b0);
     test_tap_reset_in_flight(1'b1);
+    test_poll_in_core_reset();
+    test_idcode_after_short_tlr();
     test_no_invented();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
