@@ -33,7 +33,7 @@ SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chai
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
-	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-meet test-pnr \
+	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
 	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS))
 
@@ -402,11 +402,37 @@ $(eval $(call tb_rule,audit_spec,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp d
 test-audit-spec:
 	$(call run_suite,test-audit-spec,audit_spec,)
 
+# Second audit of the specification: APB strobes, REPLACE against host writes,
+# reset values, test mode over groups and endings, the register map and loop tags
+$(eval $(call tb_rule,audit_ops,rtl/cmb_default.f,dv/model/cmb_chain_model.cpp dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_audit_ops_test.cpp))
+
+test-audit-ops:
+	$(call run_suite,test-audit-ops,audit_ops,)
+
 # Requests that meet on one register or resource, swept cycle by cycle
 $(eval $(call tb_rule,meet_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_meet_test.cpp))
 
 test-meet:
 	$(call run_suite,test-meet,meet_default,)
+
+# Live PC with its loop depth, and data bits above each instance's width
+$(eval $(call tb_rule,pc_width,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_pc_width_test.cpp))
+
+test-pc-width:
+	$(call run_suite,test-pc-width,pc_width,)
+
+# FUSE_SENSE and FUSE_PULSE written while a strobe or pulse runs
+$(eval $(call tb_rule,fuse_timing,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_fuse_timing_test.cpp))
+
+test-fuse-timing:
+	$(call run_suite,test-fuse-timing,fuse_timing,)
+
+# APB and TAP access at the top: wait states, refusals, transfers and commands
+# met by a reset, and register values after pulses of the core resets
+$(eval $(call tb_rule,access,rtl/cmb_default.f,dv/tests/top/cmb_access_test.cpp))
+
+test-access:
+	$(call run_suite,test-access,access,)
 
 # Fuse images streamed through the serial chain, resets in mid-operation and
 # ABORT in the retest hand-over, on the default build and the reset cases on max
@@ -454,7 +480,8 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
-	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-meet:meet_default test-pnr:pnr_top \
+	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-audit-ops:audit_ops test-meet:meet_default test-pc-width:pc_width \
+	test-fuse-timing:fuse_timing test-access:access test-pnr:pnr_top \
 	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \

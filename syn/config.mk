@@ -12,7 +12,13 @@ export DESIGN_NICKNAME = cmb_$(strip $(BUILD))
 export FLOW_VARIANT = $(DESIGN_NAME)$(if $(filter cmb_wrapper,$(DESIGN_NAME)),_$(strip $(INST)))
 
 # SOURCES
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's://.*::' $(REPO_DIR)/rtl/cmb_$(strip $(BUILD)).f))
+# A build list names the unit list with -F, so the entries of the unit list are
+# relative to its own folder, and the tree nests one level only. The lists are
+# read without helper functions, because the flow expands every variable of
+# this file once without arguments.
+BUILD_ENTRIES := $(filter-out -F,$(shell sed -e 's://.*::' $(REPO_DIR)/rtl/cmb_$(strip $(BUILD)).f))
+export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(foreach entry,$(BUILD_ENTRIES),$(if $(filter %.f,$(entry)),$(addprefix \
+  $(dir $(entry)),$(shell sed -e 's://.*::' $(REPO_DIR)/$(entry))),$(entry))))
 ifeq ($(DESIGN_NAME),cmb_wrapper)
 export VERILOG_TOP_PARAMS = INST_IDX $(strip $(INST))
 endif

@@ -518,7 +518,8 @@ uint64_t FuseBfm::rdata(uint32_t addr, bool sense) const {
 
 // HARNESS
 
-Harness::Harness(uint64_t seed, int argc, char** argv) : seed_(seed), rng_(seed) {
+Harness::Harness(uint64_t seed, int argc, char** argv)
+    : seed_(seed), rng_(seed), high_rng_(seed ^ 0xC2B2AE3D27D4EB4Full) {
   context_ = std::make_unique<VerilatedContext>();
   if (argc > 0 && argv) context_->commandArgs(argc, argv);
   context_->randReset(2);
@@ -715,7 +716,9 @@ void Harness::drive_inputs() {
     set_field(dut_->i_fn_addr, i * kAddrW, kAddrW, drive.addr);
     set_bits(dut_->i_fn_wdata, i * kDataW, kDataW, drive.wdata);
     set_bits(dut_->i_fn_wmask, i * kDataW, kDataW, drive.wmask);
-    set_bits(dut_->i_mem_rdata, i * kDataW, kDataW, mems_.empty() ? Bits() : mems_[i]->rdata());
+    Bits rdata = mems_.empty() ? Bits() : mems_[i]->rdata();
+    if (high_bits != HighBits::kZero) rdata = rdata | high_noise(shapes_[i].width);
+    set_bits(dut_->i_mem_rdata, i * kDataW, kDataW, rdata);
   }
   for (int r = 0; r < num_rom(); ++r) {
     set_field(dut_->i_fn_rom_ce, r, 1, 0);
@@ -724,8 +727,17 @@ void Harness::drive_inputs() {
     if (!rom_pipes_[r].empty() && rom_pipes_[r].front().first) {
       word = rom_read(r, rom_pipes_[r].front().second);
     }
+    if (high_bits != HighBits::kZero) word = word | high_noise(roms_[r].width);
     set_bits(dut_->i_rom_rdata, r * kDataW, kDataW, word);
   }
+}
+
+DataWord Harness::high_noise(uint32_t width) {
+  DataWord noise = DataWord::ones(kDataW);
+  if (high_bits == HighBits::kRandom) {
+    for (uint64_t& part : noise.w) part &= splitmix(high_rng_);
+  }
+  return noise & ~DataWord::ones(static_cast<int>(std::min<uint32_t>(width, kDataW)));
 }
 
 void Harness::clk_rise() {

@@ -373,6 +373,13 @@ class Harness {
   std::vector<std::vector<RomFault>> rom_faults;     // per ROM
   uint64_t seed() const { return seed_; }
 
+  // DATA BITS ABOVE THE WIDTH
+  // Value driven in every cycle on the bits of i_mem_rdata and i_rom_rdata at
+  // or above each instance's or ROM's width. Random bits come from a generator
+  // of their own, so the other seeded streams stay as they are.
+  enum class HighBits { kZero, kRandom, kOnes };
+  HighBits high_bits = HighBits::kZero;
+
  private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vcmb_tb_top> dut_;
@@ -391,6 +398,7 @@ class Harness {
   uint32_t options_ = 0;
   uint64_t seed_;
   uint64_t rng_;
+  uint64_t high_rng_;
   uint64_t cycle_ = 0;
   uint64_t tck_cycle_ = 0;
   uint64_t time_ps_ = 0;
@@ -407,6 +415,7 @@ class Harness {
   void tck_fall();
   void read_config();
   void drive_inputs();
+  DataWord high_noise(uint32_t width);
   void sample_ports();
 };
 

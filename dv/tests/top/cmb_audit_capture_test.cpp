@@ -19,14 +19,6 @@ namespace {
 constexpr uint32_t kRunBits = kStBusy | kStDone | kStFail | kStError | kStAborted | kStStopped;
 
 // LOG ACCESS
-ApbBfm::Transfer apb_transfer(bool write, uint32_t addr, uint32_t data = 0) {
-  ApbBfm::Transfer transfer;
-  transfer.write = write;
-  transfer.addr = addr;
-  transfer.wdata = data;
-  return transfer;
-}
-
 LogWords read_raw(Harness& h, uint32_t record, Master via = Master::kApb) {
   LogWords words{};
   for (uint32_t w = 0; w < kLogRecordWords; ++w) {
@@ -40,16 +32,6 @@ bool all_zero(const LogWords& words) {
 }
 
 // PROGRAMS AND MODEL
-std::vector<uint64_t> write_read() {
-  return {element(false, false, kLinear, 0, {kW0}), element(false, false, kLinear, 0, {kR0}), end()};
-}
-
-uint64_t illegal_opcode() { return uint64_t(0x7) << 44; }
-
-std::string saf(uint32_t word, uint32_t bit, bool one = true) {
-  return std::string(one ? "<x/1> " : "<x/0> ") + std::to_string(word) + ":" + std::to_string(bit);
-}
-
 void prepare_irq(Harness& h) {
   write_ok(h, kIrqEn, kIrqDone | kIrqStopped);
   write_ok(h, kIrqStatus, 0xF);
@@ -153,12 +135,6 @@ bool compare_raw(const std::vector<LogWords>& seen, const std::vector<FailRecord
     return false;
   }
   return true;
-}
-
-uint32_t sum_of(const std::vector<uint32_t>& counts) {
-  uint32_t sum = 0;
-  for (const uint32_t count : counts) sum += count;
-  return sum;
 }
 
 void compare_run(Harness& h, const HostRun& run, const RunOutcome& want, uint32_t mode, const char* label) {
@@ -376,7 +352,7 @@ void test_log_read_race() {
       }
       known = count.rdata;
     }
-    check(h->run_until([&] { return h->done() && !h->busy(); }, 200000), "%s: run did not end", label);
+    check(wait_run_end(*h, 200000), "%s: run did not end", label);
     HostRun run;
     run.stops = stops;
     run.result = h->collect();
@@ -474,7 +450,7 @@ void test_abort_resume_back_to_back() {
     h->apb().wait_idle();
     const ApbBfm::Transfer one = h->apb().results()[first];
     const ApbBfm::Transfer two = h->apb().results()[second];
-    check(h->run_until([&] { return h->done() && !h->busy(); }, 5000), "%s: run did not end", label);
+    check(wait_run_end(*h, 5000), "%s: run did not end", label);
     const uint32_t status = read_ok(*h, kStatus);
     check((status & (kStDone | kStAborted | kStStopped | kStBusy)) == (kStDone | kStAborted),
           "%s: STATUS 0x%08x, expected done and aborted", label, status);
@@ -617,7 +593,7 @@ void test_ra_groups_and_stops() {
   check(!h->start(spec_of(make_config(*h, kMarchCm, sel, {}, 4))), "START refused");
   h->clock(3000);
   write_ok(*h, kCtrl, kAbort);
-  h->run_until([&] { return h->done() && !h->busy(); }, 5000);
+  wait_run_end(*h, 5000);
   h->clock(500);
   note("after ABORT in the first group: RA_STATUS 0x%x, RA_VERDICT_LO 0x%08x", read_ok(*h, kRaStatus),
        read_ok(*h, kRaVerdictLo));

@@ -21,14 +21,7 @@ using namespace cmb::test;
 namespace {
 
 // FIELDS
-constexpr uint32_t kLoad = 1u << 0;
-constexpr uint32_t kProgram = 1u << 1;
-constexpr uint32_t kFsBlank = 1u << 2;
-constexpr uint32_t kFsCorrupt = 1u << 3;
-constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kFsLoadBits = 0xFFCu;  // bits 2 to 11, kept by i_rst_n
-
-constexpr uint32_t kNotRunAll = 0xFFFFFFFFu;
 
 constexpr uint32_t kStepBudgetReset = 0x00100000;
 
@@ -347,7 +340,7 @@ void check_without_analysis(Bench& bench, const std::string& when) {
   bench.wait_chain_idle();
   check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "%s: CHAIN_STATUS 0x%x after CAPTURE", text,
         bench.rd(kChainStatus));
-  if (!bench.refused(kFuseCmd, kProgram)) {
+  if (!bench.refused(kFuseCmd, kCmdProgram)) {
     check(false, "%s: PROGRAM accepted without valid analysis", text);
     bench.wait_fuse_idle();
     check(bench.fuse().pulses == pulses, "%s: %llu fuse pulses after PROGRAM", text,
@@ -487,7 +480,7 @@ void test_retest_abort_in_wait() {
           text_of(captured[i]).c_str());
   }
   const uint32_t retest = bench.rd(kRetestVerdictLo);
-  check(retest == kNotRunAll, "RETEST_VERDICT_LO 0x%08x after ABORT in the wait, expected not run", retest);
+  check(retest == kAllNotRun, "RETEST_VERDICT_LO 0x%08x after ABORT in the wait, expected not run", retest);
 
   check_without_analysis(bench, "after ABORT in the wait");
 
@@ -615,14 +608,14 @@ void rom_run(Bench& bench, uint32_t mode, const std::string& label) {
   check(ra_status == 0, "%s: RA_STATUS 0x%x, expected 0", text, ra_status);
   const uint32_t verdicts = bench.rd(kRaVerdictLo);
   const uint32_t retest = bench.rd(kRetestVerdictLo);
-  check(verdicts == kNotRunAll && retest == kNotRunAll, "%s: RA_VERDICT_LO 0x%08x RETEST_VERDICT_LO 0x%08x, "
+  check(verdicts == kAllNotRun && retest == kAllNotRun, "%s: RA_VERDICT_LO 0x%08x RETEST_VERDICT_LO 0x%08x, "
         "expected not run", text, verdicts, retest);
   check(bench.rd(kChainStatus) == chain_before, "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
         bench.rd(kChainStatus), chain_before);
   const RepairWord captured = captured_word(h, 6);
   check(captured == bench.applied()[6], "%s: captured word of instance 6 %s, expected the applied word %s", text,
         text_of(captured).c_str(), text_of(bench.applied()[6]).c_str());
-  check(bench.refused(kFuseCmd, kProgram), "%s: PROGRAM accepted after a ROM run", text);
+  check(bench.refused(kFuseCmd, kCmdProgram), "%s: PROGRAM accepted after a ROM run", text);
   const uint32_t fuse_status = bench.wait_fuse_idle();
   check(bench.fuse().pulses == pulses, "%s: fuse pulses after a ROM run", text);
   note("%s: CHAIN_STATUS 0x%x and FUSE_STATUS 0x%04x after the two commands", text, bench.rd(kChainStatus),
@@ -658,7 +651,7 @@ void test_rom_and_empty_retest() {
     check(ra_status == kRaValid, "%s: RA_STATUS 0x%x, expected valid only", text, ra_status);
     const uint32_t verdicts = bench.rd(kRaVerdictLo);
     const uint32_t retest = bench.rd(kRetestVerdictLo);
-    check(verdicts == kNotRunAll && retest == kNotRunAll,
+    check(verdicts == kAllNotRun && retest == kAllNotRun,
           "%s: RA_VERDICT_LO 0x%08x RETEST_VERDICT_LO 0x%08x, expected not run", text, verdicts, retest);
     check(bench.rd(kChainStatus) == chain_before, "%s: CHAIN_STATUS 0x%x, was 0x%x", text,
           bench.rd(kChainStatus), chain_before);
@@ -703,7 +696,7 @@ void test_segments_after_loads() {
   check(bench.rd(kChainStatus) == kChainWindow, "window bit clear after SHIFT");
   bench.fuse().array = image.raw;
   uint32_t status = 0;
-  check(bench.fuse_command(kLoad, &status), "LOAD refused");
+  check(bench.fuse_command(kCmdLoad, &status), "LOAD refused");
   check((status & kFsApplied) && result_of(status) == kResOk, "FUSE_STATUS 0x%04x after a good LOAD", status);
   bench.check_applied(model.applied, "good LOAD");
   check(bench.rd(kChainStatus) == kChainValid,
@@ -718,7 +711,7 @@ void test_segments_after_loads() {
   check(fuse::load(corrupt, bench.spares).corrupt(), "model: two flips in word 2 not corrupt");
   bench.fuse().array = corrupt;
   before = bench.changes.size();
-  check(bench.fuse_command(kLoad, &status), "corrupt LOAD refused");
+  check(bench.fuse_command(kCmdLoad, &status), "corrupt LOAD refused");
   check((status & kFsCorrupt) && result_of(status) == kResCorrupt, "FUSE_STATUS 0x%04x after a corrupt LOAD",
         status);
   check(bench.changes.size() == before, "corrupt LOAD changed o_mem_repair");
@@ -730,10 +723,10 @@ void test_segments_after_loads() {
 
   // Blank LOAD keeps the applied repair, its attempt cleared the segments
   bench.fuse().array = image.raw;
-  check(bench.fuse_command(kLoad, &status), "LOAD refused");
+  check(bench.fuse_command(kCmdLoad, &status), "LOAD refused");
   bench.check_applied(model.applied, "second good LOAD");
   bench.fuse().array = fuse::Array{};
-  check(bench.fuse_command(kLoad, &status), "blank LOAD refused");
+  check(bench.fuse_command(kCmdLoad, &status), "blank LOAD refused");
   check((status & kFsBlank) && result_of(status) == kResOk, "FUSE_STATUS 0x%04x after a blank LOAD", status);
   bench.check_applied(model.applied, "blank LOAD");
   check_segments(bench, zero, "after a blank LOAD");
@@ -741,7 +734,7 @@ void test_segments_after_loads() {
   // i_rst_n clears the result field and keeps the load bits and FUSE_IMAGE
   const uint32_t image_reg = bench.rd(kFuseImage);
   bench.fuse().array = image.raw;
-  check(bench.fuse_command(kLoad, &status), "LOAD refused");
+  check(bench.fuse_command(kCmdLoad, &status), "LOAD refused");
   const uint32_t image_good = bench.rd(kFuseImage);
   check(image_good == model.fuse_image_reg(), "FUSE_IMAGE 0x%08x, model 0x%08x", image_good,
         model.fuse_image_reg());
@@ -852,7 +845,7 @@ void test_program_after_retest() {
   note("instances expected in the segment:%s", listed.c_str());
   bench.wr(kIrqStatus, kIrqFuse);
   uint32_t status = 0;
-  check(bench.fuse_command(kProgram, &status), "PROGRAM refused");
+  check(bench.fuse_command(kCmdProgram, &status), "PROGRAM refused");
   check(result_of(status) == kResOk, "PROGRAM result %u", result_of(status));
   const std::vector<uint32_t> data = fuse::segment_data(records);
   int wrong = 0;
@@ -888,7 +881,7 @@ void test_flips_every_position() {
   const fuse::LoadResult reference_model = fuse::load(reference.raw, bench.spares);
   bench.fuse().array = reference.raw;
   uint32_t status = 0;
-  check(bench.fuse_command(kLoad, &status) && (status & kFsApplied), "reference LOAD");
+  check(bench.fuse_command(kCmdLoad, &status) && (status & kFsApplied), "reference LOAD");
   bench.check_applied(reference_model.applied, "reference LOAD");
   const std::vector<RepairWord> applied = bench.applied();
 
@@ -907,7 +900,7 @@ void test_flips_every_position() {
     if (w >= image.end) stop = image.end;
     check(fuse::load(array, bench.spares).corrupt(), "model: two flips in word %u not corrupt", w);
     bench.fuse().array = array;
-    check(bench.fuse_command(kLoad, &status), "LOAD refused");
+    check(bench.fuse_command(kCmdLoad, &status), "LOAD refused");
     ++tried;
     const uint32_t end = bench.rd(kFuseImage);
     if (!(status & kFsCorrupt) || (status & kFsApplied) || attempts_of(status) != 1) {

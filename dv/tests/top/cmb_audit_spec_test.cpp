@@ -18,51 +18,21 @@ using namespace cmb::test;
 
 namespace {
 
-// FUSE AND ROM REGISTERS
-constexpr uint32_t kFuseAddr = 0x0C5;
-constexpr uint32_t kFuseRdata = 0x0C6;
-constexpr uint32_t kFuseRcheck = 0x0C7;
-constexpr uint32_t kRomSel = 0x0E2;
-
-constexpr uint32_t kFuseLoad = 1u << 0;
-constexpr uint32_t kFuseRead = 1u << 3;
-constexpr uint32_t kFsBlank = 1u << 2;
-constexpr uint32_t kFsCorrupt = 1u << 3;
-constexpr uint32_t kFsApplied = 1u << 5;
+// FIELDS
 constexpr uint32_t kResultOk = 1;
-
 constexpr uint32_t kStSticky = kStDone | kStFail | kStError | kStAborted | (0xFu << 8);
-constexpr uint32_t kAllNotRun = 0xFFFFFFFFu;
 
 uint32_t fuse_result(uint32_t status) { return (status >> 12) & 0x7; }
 uint32_t fuse_attempts(uint32_t status) { return (status >> 8) & 0xF; }
 
 // APB TRANSFERS
-ApbBfm::Transfer transfer(bool write, uint32_t addr, uint32_t data = 0) {
-  ApbBfm::Transfer item;
-  item.write = write;
-  item.addr = addr;
-  item.wdata = data;
-  return item;
-}
-
 ApbBfm::Transfer apb_now(Harness& h, bool write, uint32_t addr, uint32_t data = 0) {
-  const size_t index = h.apb().post(transfer(write, addr, data));
+  const size_t index = h.apb().post(apb_transfer(write, addr, data));
   h.apb().wait_idle();
   return h.apb().results()[index];
 }
 
 bool accepted(const ApbBfm::Transfer& item) { return item.done && !item.slverr && !item.timeout; }
-
-std::string saf(uint32_t word, uint32_t bit, bool one) {
-  return std::string(one ? "<x/1> " : "<x/0> ") + std::to_string(word) + ":" + std::to_string(bit);
-}
-
-uint64_t illegal_opcode() { return uint64_t(0x7) << 44; }
-
-std::vector<uint64_t> write_read() {
-  return {element(false, false, kLinear, 0, {kW0}), element(false, false, kLinear, 0, {kR0}), end()};
-}
 
 // Run set-up registers without the START
 void setup_run(Harness& h, uint32_t mode, uint32_t sel, uint32_t step_budget = 0x00100000,
@@ -71,10 +41,6 @@ void setup_run(Harness& h, uint32_t mode, uint32_t sel, uint32_t step_budget = 0
   write_ok(h, kToggleBudget, toggle_budget);
   write_ok(h, kStepBudget, step_budget);
   write_ok(h, kMode, mode);
-}
-
-bool wait_run_end(Harness& h, uint64_t cycles) {
-  return h.run_until([&] { return h.done() && !h.busy(); }, cycles);
 }
 
 bool wait_fuse_idle(Harness& h, uint64_t cycles) {
@@ -113,14 +79,6 @@ struct PortCheck {
 };
 
 constexpr uint32_t kShadowWords = 16;
-
-template <std::size_t W>
-bool wide_equal(const VlWide<W>& a, const VlWide<W>& b) {
-  for (std::size_t k = 0; k < W; ++k) {
-    if (a[k] != b[k]) return false;
-  }
-  return true;
-}
 
 Bits random_bits(uint64_t& state, int width) {
   Bits value;
@@ -303,8 +261,8 @@ StartView start_and_read(Harness& h) {
                                        kLogOverflow};
   StartView view;
   std::vector<std::pair<uint32_t, size_t>> posted;
-  const size_t start = h.apb().post(transfer(true, kCtrl, kStart));
-  for (const uint32_t addr : early) posted.emplace_back(addr, h.apb().post(transfer(false, addr)));
+  const size_t start = h.apb().post(apb_transfer(true, kCtrl, kStart));
+  for (const uint32_t addr : early) posted.emplace_back(addr, h.apb().post(apb_transfer(false, addr)));
   h.apb().wait_idle();
   view.start = h.apb().results()[start];
   for (const auto& [addr, index] : posted) view.reads[addr] = h.apb().results()[index];
@@ -393,7 +351,7 @@ void test_status_at_start() {
     check(!h->busy(), "CTRL 0x%x started a run", multiple);
     check(result_registers(*h) == held, "CTRL 0x%x changed the result registers", multiple);
   }
-  write_ok(*h, Master::kApb, kFuseCmd, kFuseLoad);
+  write_ok(*h, Master::kApb, kFuseCmd, kCmdLoad);
   expect_write_refused(*h, Master::kApb, kCtrl, kStart, "while a LOAD runs");
   h->clock(20);
   check(!h->busy(), "START during a LOAD started a run");
@@ -522,7 +480,7 @@ void sweep_clear(Harness& h, const Sweep& sweep, const char* name) {
     const uint64_t command = h.apb().results()[index].end_cycle;
     const uint64_t target = command + delay + offset;
     h.run_until([&] { return h.cycle() + 2 >= target; }, delay + 10);
-    const size_t clear = h.apb().post(transfer(true, kIrqStatus, sweep.bit));
+    const size_t clear = h.apb().post(apb_transfer(true, kIrqStatus, sweep.bit));
     h.apb().wait_idle();
     const uint64_t cleared = h.apb().results()[clear].end_cycle;
     check(h.run_until(sweep.finished, 20000), "%s: command did not finish", name);
@@ -561,13 +519,13 @@ void test_irq_set_wins() {
 
   Sweep done;
   done.bit = kIrqDone;
-  done.issue = [&] { return h->apb().post(transfer(true, kCtrl, kStart)); };
+  done.issue = [&] { return h->apb().post(apb_transfer(true, kCtrl, kStart)); };
   done.finished = [&] { return h->done() && !h->busy(); };
   sweep_clear(*h, done, "done");
 
   Sweep fuse;
   fuse.bit = kIrqFuse;
-  fuse.issue = [&] { return h->apb().post(transfer(true, kFuseCmd, kFuseRead)); };
+  fuse.issue = [&] { return h->apb().post(apb_transfer(true, kFuseCmd, kCmdRead)); };
   uint64_t finished_at = 0;
   fuse.finished = [&] {
     if (finished_at == 0) finished_at = h->cycle() + 60;
@@ -651,7 +609,7 @@ void test_irq_events() {
   check(wait_run_end(*h, 500), "ABORT did not end the stopped run");
   check_irq_status(*h, kIrqDone, "ABORT while stopped");
 
-  write_ok(*h, Master::kApb, kFuseCmd, kFuseRead);
+  write_ok(*h, Master::kApb, kFuseCmd, kCmdRead);
   check(wait_fuse_idle(*h, 1000), "READ did not end");
   check_irq_status(*h, kIrqFuse, "fuse READ");
 }
@@ -728,7 +686,7 @@ void test_fuse_sense_zero() {
     h->fuse().violations = 0;
     log.strobes.clear();
     uint32_t status = 0;
-    busy[sense] = fuse_command(*h, kFuseLoad, &status);
+    busy[sense] = fuse_command(*h, kCmdLoad, &status);
     strobes[sense] = log.strobes.size();
     const uint32_t wrong = static_cast<uint32_t>(std::count_if(
         log.strobes.begin(), log.strobes.end(), [](const Strobe& strobe) { return strobe.length != 1; }));
@@ -756,7 +714,7 @@ void test_fuse_sense_zero() {
   h->fuse().sense_cycles = 0;
   write_ok(*h, Master::kApb, kFuseAddr, 0);
   uint32_t status = 0;
-  fuse_command(*h, kFuseRead, &status);
+  fuse_command(*h, kCmdRead, &status);
   const uint32_t data = read_ok(*h, Master::kApb, kFuseRdata);
   const uint32_t raw_check = read_ok(*h, Master::kApb, kFuseRcheck);
   check(data == static_cast<uint32_t>(image.raw[0]) && raw_check == ((image.raw[0] >> 32) & 0x7F),
@@ -774,7 +732,7 @@ void test_fuse_sense_zero() {
   log.on_start = [&](const Strobe& strobe) {
     if (written != 0 && strobe.start > written) h->fuse().sense_cycles = 3;
   };
-  write_ok(*h, Master::kApb, kFuseCmd, kFuseLoad);
+  write_ok(*h, Master::kApb, kFuseCmd, kCmdLoad);
   h->run_until([&] { return log.strobes.size() >= 20 && log.high; }, 5000);
   const ApbBfm::Transfer change = apb_now(*h, true, kFuseSense, 3);
   written = change.end_cycle;
@@ -954,8 +912,8 @@ void test_start_after_select() {
   // INST_SEL and START in consecutive transfers
   RunConfig config = make_config(*h, mode_of(kSrcUcode), 0x8, program);
   RunOutcome want = predict(*h, config);
-  h->apb().post(transfer(true, kInstSel, 0x8));
-  const size_t start = h->apb().post(transfer(true, kCtrl, kStart));
+  h->apb().post(apb_transfer(true, kInstSel, 0x8));
+  const size_t start = h->apb().post(apb_transfer(true, kCtrl, kStart));
   h->apb().wait_idle();
   check(accepted(h->apb().results()[start]), "START right after INST_SEL refused");
   RunResult result = h->wait_done(2 * run_bound(want), h->cycle());
@@ -982,8 +940,8 @@ void test_start_after_select() {
         pair->last[i] = edge.cycle();
       }
     });
-    h->apb().post(transfer(true, kToggleBudget, item.budget));
-    const size_t go = h->apb().post(transfer(true, kCtrl, kStart));
+    h->apb().post(apb_transfer(true, kToggleBudget, item.budget));
+    const size_t go = h->apb().post(apb_transfer(true, kCtrl, kStart));
     h->apb().wait_idle();
     check(accepted(h->apb().results()[go]), "budget %u: START right after TOGGLE_BUDGET refused", item.budget);
     result = h->wait_done(2 * run_bound(want), h->cycle());
@@ -1130,7 +1088,7 @@ void test_register_fields() {
   write_ok(*h, Master::kApb, kFuseSense, 8);
   write_ok(*h, Master::kApb, kFuseAddr, 7);
   h->fuse().array[7] = fuse::encode(0x12345678);
-  write_ok(*h, Master::kApb, kFuseCmd, 0x10 | kFuseRead);
+  write_ok(*h, Master::kApb, kFuseCmd, 0x10 | kCmdRead);
   check(wait_fuse_idle(*h, 1000), "READ did not end");
   check(read_ok(*h, Master::kApb, kFuseRdata) == 0x12345678, "FUSE_CMD 0x18 did not READ word 7");
   check(fuse_result(read_ok(*h, Master::kApb, kFuseStatus)) == kResultOk, "READ result");

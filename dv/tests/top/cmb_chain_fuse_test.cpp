@@ -20,16 +20,8 @@ using namespace cmb::test;
 
 namespace {
 
-// FUSE COMMANDS AND STATUS
-constexpr uint32_t kCmdLoad = 1u << 0;
-constexpr uint32_t kCmdProgram = 1u << 1;
-constexpr uint32_t kFsPending = 1u << 1;
-constexpr uint32_t kFsCorrupt = 1u << 3;
-constexpr uint32_t kFsApplied = 1u << 5;
+// FUSE STATUS
 constexpr uint32_t kFsLoadResult = 0xFFCu;  // bits 2 to 11, kept until the next load
-
-// RUNS
-constexpr uint32_t kAllNotRun = 0xFFFFFFFFu;  // a verdict register with every field "not run"
 
 // Records of the given instances in that order
 std::vector<fuse::Record> records_of(Harness& h, const std::vector<uint32_t>& instances,
@@ -1529,12 +1521,242 @@ class HandOver {
   Harness& h_;
 };
 
+// PINS AND ACCESSES BY CYCLE
+
+constexpr uint32_t kRaSearching = 1u << 1;
+constexpr uint32_t kIrqAll = kIrqDone | kIrqError | kIrqStopped | kIrqFuse;
+constexpr uint32_t kIrqRun = kIrqDone | kIrqError | kIrqStopped;
+
+struct CyclePins {
+  bool busy = false;
+  bool done = false;
+  bool irq = false;
+  uint32_t test_mode = 0;
+};
+
+struct Access {
+  uint64_t cycle = 0;
+  int inst = 0;
+  bool we = false;
+  uint32_t addr = 0;
+  bool operator==(const Access& other) const {
+    return cycle == other.cycle && inst == other.inst && we == other.we && addr == other.addr;
+  }
+};
+
+// o_busy, o_done and o_irq are read after the edge, so they are filed under the next
+// cycle, numbered as PREADY is. The memory port and o_test_mode are sampled before the
+// edge and filed under the cycle that it ends.
+class PinTrace {
+ public:
+  PinTrace(Harness& h, uint32_t sel) : state_(std::make_shared<State>()) {
+    state_->sel = sel;
+    std::shared_ptr<State> state = state_;
+    h.add_monitor([state](Harness& edge) {
+      if (!state->armed) return;
+      const uint64_t cycle = edge.cycle();
+      uint32_t test_mode = 0;
+      for (int i = 0; i < edge.num_inst(); ++i) {
+        const MemPort& port = edge.mem_port(i);
+        if (port.test_mode) test_mode |= 1u << i;
+        if (((state->sel >> i) & 1u) && port.ce) state->accesses.push_back({cycle, i, port.we, port.addr});
+      }
+      state->at(cycle).test_mode = test_mode;
+      CyclePins& next = state->at(cycle + 1);
+      next.busy = edge.busy();
+      next.done = edge.done();
+      next.irq = edge.irq();
+    });
+  }
+
+  void arm(uint64_t from) {
+    state_->base = from;
+    state_->levels.clear();
+    state_->accesses.clear();
+    state_->armed = true;
+  }
+  void disarm() { state_->armed = false; }
+  uint64_t last() const { return state_->base + state_->levels.size() - 1; }
+
+  CyclePins at(uint64_t cycle) const {
+    if (cycle < state_->base || cycle - state_->base >= state_->levels.size()) return {};
+    return state_->levels[cycle - state_->base];
+  }
+
+  // Accesses with their cycle counted from `start`
+  std::vector<Access> accesses(uint64_t start) const {
+    std::vector<Access> result;
+    for (Access access : state_->accesses) {
+      if (access.cycle < start) continue;
+      access.cycle -= start;
+      result.push_back(access);
+    }
+    return result;
+  }
+
+ private:
+  struct State {
+    bool armed = false;
+    uint32_t sel = 0;
+    uint64_t base = 0;
+    std::vector<CyclePins> levels;
+    std::vector<Access> accesses;
+    CyclePins& at(uint64_t cycle) {
+      if (cycle - base >= levels.size()) levels.resize(cycle - base + 1);
+      return levels[cycle - base];
+    }
+  };
+  std::shared_ptr<State> state_;
+};
+
+// Pins of a run accepted in cycle `start`, with the cycle in which done rose (0 if never)
+uint64_t check_run_pins(const PinTrace& pins, uint64_t start, uint32_t sel, const std::string& when) {
+  const char* text = when.c_str();
+  uint64_t done = 0;
+  for (uint64_t cycle = start; cycle <= pins.last() && done == 0; ++cycle) {
+    if (pins.at(cycle).done) done = cycle;
+  }
+  check(done != 0, "%s: o_done never rose", text);
+  if (done == 0) return 0;
+  check(!pins.at(start - 1).busy && pins.at(start).busy, "%s: o_busy %d in the cycle before START "
+        "was accepted and %d in that cycle", text, pins.at(start - 1).busy, pins.at(start).busy);
+  uint64_t wrong = 0;
+  for (uint64_t cycle = start; cycle < done && wrong == 0; ++cycle) {
+    const CyclePins level = pins.at(cycle);
+    if (!level.busy || level.done || level.irq) wrong = cycle;
+  }
+  check(wrong == 0, "%s: o_busy low, or o_done or o_irq high, %llu cycles after START, before done "
+        "rose %llu cycles after START", text, static_cast<unsigned long long>(wrong - start),
+        static_cast<unsigned long long>(done - start));
+  check(!pins.at(done).busy && pins.at(done).irq, "%s: in the cycle done rose o_busy is %d and o_irq %d",
+        text, pins.at(done).busy, pins.at(done).irq);
+
+  for (int i = 0; i < 32; ++i) {
+    if (!((sel >> i) & 1u)) continue;
+    uint64_t rise = 0;
+    uint64_t fall = 0;
+    for (uint64_t cycle = start - 1; cycle <= pins.last(); ++cycle) {
+      const bool high = (pins.at(cycle).test_mode >> i) & 1u;
+      if (high && rise == 0) rise = cycle;
+      if (!high && rise != 0 && fall == 0) fall = cycle;
+    }
+    check(rise >= start && rise <= start + 2, "%s: o_test_mode[%d] rose %lld cycles after START", text,
+          i, static_cast<long long>(rise) - static_cast<long long>(start));
+    check(fall >= done && fall <= done + 2, "%s: o_test_mode[%d] fell %lld cycles after done rose", text,
+          i, static_cast<long long>(fall) - static_cast<long long>(done));
+  }
+  uint32_t unselected = 0;
+  for (uint64_t cycle = start - 1; cycle <= pins.last(); ++cycle) unselected |= pins.at(cycle).test_mode & ~sel;
+  check(unselected == 0, "%s: o_test_mode 0x%x on unselected instances", text, unselected);
+  for (const Access& access : pins.accesses(start)) {
+    if (!((pins.at(start + access.cycle).test_mode >> access.inst) & 1u)) {
+      check(false, "%s: access of instance %d %llu cycles after START without test mode", text, access.inst,
+            static_cast<unsigned long long>(access.cycle));
+      break;
+    }
+  }
+  return done;
+}
+
+// ABORT SWEEP OVER THE HAND-OVER
+
+// A run without ABORT with one read served `served` cycles after the START write,
+// its PREADY one cycle later
+uint32_t read_in_run(Bench& bench, HandOver& hand, uint32_t addr, uint64_t served, const std::string& when) {
+  Harness& h = *bench.h;
+  const char* text = when.c_str();
+  bench.arm(case_bound(hand.bound + fuse::load_cycles(hand.old_model, 1, 0, bench.chain_len)));
+  hand.restore(when);
+  const uint64_t start = bench.write_at(kCtrl, kStart);
+  check(start != 0, "%s: START refused", text);
+  h.clock(served + 1 - kApbLead);
+  const size_t index = h.apb().post({false, addr});
+  h.apb().wait_idle();
+  const ApbBfm::Transfer read = h.apb().results()[index];
+  check(read.done && !read.slverr && read.end_cycle == start + served + 1,
+        "%s: read ended %lld cycles after START, not %llu", text,
+        static_cast<long long>(read.end_cycle) - static_cast<long long>(start),
+        static_cast<unsigned long long>(served + 1));
+  check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * hand.bound), "%s: no done", text);
+  bench.wait_chain_idle();
+  return read.rdata;
+}
+
+// The analysis may still be searching in the reads before v
+bool open_ra_status_before_valid(uint32_t value) { return value == 0 || value == kRaSearching; }
+
+// A field that an earlier ABORT left readable stays readable
+bool open_verdict_before_valid(uint32_t field, bool readable_before) { return field == 3u && !readable_before; }
+
+// Cycles counted from the START write: v, the first read of RA_STATUS.valid at 1,
+// and the capture c = v + 2
+struct HandOverCycles {
+  uint64_t valid = 0;
+  uint64_t capture = 0;
+};
+
+uint32_t chain_status_in_hand_over(uint64_t cycle, const HandOverCycles& at) {
+  if (cycle <= at.valid) return 0;
+  if (cycle <= at.capture) return kChainBusy;
+  if (cycle == at.capture + 1) return kChainBusy | kChainCaptured | kChainValid;
+  if (cycle < at.capture + 7) return kChainBusy | kChainValid;
+  return kChainValid;
+}
+
+// From v on
+uint32_t ra_status_in_hand_over(uint64_t cycle, const HandOverCycles& at) {
+  return cycle <= at.capture + 7 ? kRaValid : kRaRetest;
+}
+
+// Stage of the hand-over for an ABORT accepted in cycle `abort`. A step given in the
+// ABORT cycle completes, so an ABORT in c keeps the capture and one in c + 1 the update.
+Stage stage_for_abort(uint64_t abort, uint64_t capture) {
+  if (abort < capture) return kNoCapture;
+  if (abort == capture) return kCaptured;
+  if (abort < capture + 7) return kApplied;
+  return kRetestStarted;
+}
+
+uint32_t chain_status_after_abort(Stage stage, uint32_t before_run) {
+  if (stage == kNoCapture) return before_run;
+  if (stage == kCaptured) return kChainCaptured | kChainValid;
+  return kChainValid;
+}
+
+// Held records against the model, and the record after them reads 0. Empty when
+// they agree.
+std::string log_mismatch(Harness& h, const LogPrediction& log) {
+  for (size_t r = 0; r < log.held.size() && r < kLogRecords; ++r) {
+    const LogWords words = h.read_log_record(Master::kApb, static_cast<uint32_t>(r));
+    const FailRecord seen = FailRecord::from_words(words);
+    if (!((words[0] >> 31) & 1u) || !seen.same_fields(log.held[r])) {
+      return "record " + std::to_string(r) + " reads " + seen.text() + ", model " + log.held[r].text();
+    }
+  }
+  if (log.held.size() < kLogRecords) {
+    const uint32_t next = static_cast<uint32_t>(log.held.size());
+    const LogWords words = h.read_log_record(Master::kApb, next);
+    for (const uint32_t word : words) {
+      if (word != 0) return "record " + std::to_string(next) + " is not held and does not read 0";
+    }
+  }
+  return "";
+}
+
+std::string cycles_text(const std::set<uint64_t>& cycles) {
+  std::string text;
+  for (const uint64_t cycle : cycles) text += " " + std::to_string(cycle);
+  return text.empty() ? " none" : text;
+}
+
 void test_retest_abort_sweep() {
   Bench bench(601, 400000);
   Harness& h = *bench.h;
   HandOver hand(bench);
+  PinTrace pins(h, hand.sel);
   const std::vector<RepairWord>& old = hand.old;
   const std::vector<RepairWord>& captured = hand.captured;
+  const std::vector<RepairWord> cleared(h.num_inst());
   const RetestPrediction& r = hand.r;
   const uint32_t sel = hand.sel;
   const uint64_t bound = hand.bound;
@@ -1542,104 +1764,287 @@ void test_retest_abort_sweep() {
   const uint32_t test_verdicts = verdict_reg(r.test.verdict);
   const uint64_t first = hand.test_end - 4;
   const uint64_t last = hand.retest_start + 4;
-  const auto restore = [&](const std::string& when) { hand.restore(when); };
+  const uint64_t run_limit = bound + fuse::load_cycles(hand.old_model, 1, 0, bench.chain_len);
+  const uint32_t test_fails = r.test.outcome.inst_fail;
+  const LogPrediction& test_log = r.test.outcome.log;
 
-  // ABORT written in every cycle from the end of the test pass to the start of the retest pass
-  int previous = kNoCapture;
-  bool verdicts_seen = false;
-  std::string trail;  // stage of each ABORT cycle, x where the run was not aborted
+  // The retest pass is clean in the model, so a retest pass cut short by ABORT reads no fail
+  check(r.retest.outcome.inst_fail == 0 && r.retest.outcome.log.log_total == 0,
+        "model: retest pass INST_FAIL 0x%x with %u records", r.retest.outcome.inst_fail,
+        r.retest.outcome.log.log_total);
+
+  // REFERENCE RUN WITH EVERY PIN
+  bench.arm(case_bound(run_limit));
+  hand.restore("pin reference run");
+  bench.wr(kIrqStatus, kIrqAll);
+  bench.wr(kIrqEn, kIrqRun);
+  pins.arm(h.cycle());
+  const size_t reference_from = bench.changes.size();
+  const uint64_t reference_start = bench.write_at(kCtrl, kStart);
+  check(reference_start != 0, "pin reference run: START refused");
+  check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "pin reference run: no done");
+  bench.wait_chain_idle();
+  h.clock(search_bound(h, sel) + 32);
+  pins.disarm();
+  const uint64_t reference_done = check_run_pins(pins, reference_start, sel, "pin reference run");
+  const std::vector<Access> reference = pins.accesses(reference_start);
+  size_t test_accesses = 0;
+  while (test_accesses < reference.size() && reference[test_accesses].cycle <= hand.test_end) ++test_accesses;
+  check(bench.changes.size() == reference_from + 1 &&
+            bench.changes[reference_from].first == reference_start + update_at,
+        "pin reference run: o_mem_repair did not change exactly once, %llu cycles after START",
+        static_cast<unsigned long long>(update_at));
+  {
+    const uint32_t run_cycles = bench.rd(kRunCycles);
+    const uint32_t status = bench.rd(kStatus);
+    const uint32_t ra = bench.rd(kRaStatus);
+    const uint32_t retest = bench.rd(kRetestVerdictLo);
+    const uint32_t irq = bench.rd(kIrqStatus);
+    const uint32_t expected = kStReady | kStDone | kStRaValid | kStRepairValid |
+                              (r.retest.outcome.inst_fail ? kStFail : 0u);
+    check(run_cycles == reference_done - reference_start, "pin reference run: RUN_CYCLES %u, done rose "
+          "%llu cycles after START", run_cycles,
+          static_cast<unsigned long long>(reference_done - reference_start));
+    check(status == expected, "pin reference run: STATUS 0x%08x, expected 0x%08x", status, expected);
+    check(ra == (kRaValid | kRaRetest), "pin reference run: RA_STATUS 0x%x, expected 0x%x", ra,
+          kRaValid | kRaRetest);
+    check(retest == verdict_reg(r.retest.verdict), "pin reference run: RETEST_VERDICT_LO 0x%08x, model "
+          "0x%08x", retest, verdict_reg(r.retest.verdict));
+    check(irq == kIrqDone, "pin reference run: IRQ_STATUS 0x%x, expected done only", irq);
+  }
+
+  // HAND-OVER CYCLES FROM READS IN RUNS WITHOUT ABORT
+  const uint64_t probe_first = update_at - 12;
+  const uint64_t probe_last = update_at + 5;
+  const std::vector<std::pair<uint32_t, std::string>> probed = {
+      {kRaStatus, "RA_STATUS"},
+      {kChainStatus, "CHAIN_STATUS"},
+      {kInstFail, "INST_FAIL"},
+      {kLogCount, "LOG_COUNT"}};
+  std::map<uint32_t, std::vector<uint32_t>> reads;
+  for (uint64_t served = probe_first; served <= probe_last; ++served) {
+    const std::string at = " read " + std::to_string(served) + " cycles after START";
+    for (const auto& [addr, name] : probed) {
+      reads[addr].push_back(read_in_run(bench, hand, addr, served, name + at));
+    }
+  }
+  auto read_at = [&reads, probe_first](uint32_t addr, uint64_t served) {
+    return reads[addr][served - probe_first];
+  };
+  for (const auto& [addr, name] : probed) {
+    std::string text;
+    for (const uint32_t value : reads[addr]) text += " " + std::to_string(value);
+    note("%s read from %llu to %llu cycles after START:%s", name.c_str(),
+         static_cast<unsigned long long>(probe_first), static_cast<unsigned long long>(probe_last),
+         text.c_str());
+  }
+
+  // v from the RA_STATUS reads, then c = v + 2
+  HandOverCycles at;
+  for (uint64_t served = probe_first; served <= probe_last && at.valid == 0; ++served) {
+    if (read_at(kRaStatus, served) & kRaValid) at.valid = served;
+  }
+  check(at.valid > probe_first, "RA_STATUS.valid read 1 %s", at.valid == 0 ? "in none of the reads" :
+        "already in the first read");
+  if (at.valid <= probe_first) at.valid = update_at - 7;
+  at.capture = at.valid + 2;
+  check(at.capture + 8 <= probe_last, "reads end %llu cycles after START, before c + 8 = %llu",
+        static_cast<unsigned long long>(probe_last), static_cast<unsigned long long>(at.capture + 8));
+  check(update_at == at.capture + 5, "RA_STATUS.valid read 1 from %llu cycles after START, so the update "
+        "must change o_mem_repair in c + 5 = %llu, seen %llu", static_cast<unsigned long long>(at.valid),
+        static_cast<unsigned long long>(at.capture + 5), static_cast<unsigned long long>(update_at));
+  std::set<std::string> open_c7;  // INST_FAIL and LOG_COUNT in c + 7, open
+  for (uint64_t served = probe_first; served <= probe_last; ++served) {
+    const unsigned long long cycle = served;
+    const uint32_t chain = read_at(kChainStatus, served);
+    const uint32_t chain_want = chain_status_in_hand_over(served, at);
+    check(chain == chain_want, "CHAIN_STATUS read %llu cycles after START, v = %llu: 0x%x, expected 0x%x",
+          cycle, static_cast<unsigned long long>(at.valid), chain, chain_want);
+    const uint32_t ra = read_at(kRaStatus, served);
+    if (served < at.valid) {
+      check(open_ra_status_before_valid(ra), "RA_STATUS read %llu cycles after START, before v: 0x%x, "
+            "expected 0 or searching", cycle, ra);
+      continue;
+    }
+    const uint32_t ra_want = ra_status_in_hand_over(served, at);
+    check(ra == ra_want, "RA_STATUS read %llu cycles after START, v = %llu: 0x%x, expected 0x%x", cycle,
+          static_cast<unsigned long long>(at.valid), ra, ra_want);
+    const uint32_t inst_fail = read_at(kInstFail, served);
+    const uint32_t log_count = read_at(kLogCount, served);
+    if (served == at.capture + 7) {
+      open_c7.insert("INST_FAIL " + std::to_string(inst_fail) + " LOG_COUNT " + std::to_string(log_count));
+      continue;
+    }
+    const bool retest = served >= at.capture + 8;
+    const uint32_t fails_want = retest ? 0u : test_fails;
+    const uint32_t count_want = retest ? 0u : test_log.log_count;
+    check(inst_fail == fails_want && log_count == count_want, "INST_FAIL 0x%x and LOG_COUNT %u read %llu "
+          "cycles after START, v = %llu: expected 0x%x and %u", inst_fail, log_count, cycle,
+          static_cast<unsigned long long>(at.valid), fails_want, count_want);
+  }
+  note("v %llu, capture %llu, update %llu, repair applied %llu, retest pass started %llu cycles after START",
+       static_cast<unsigned long long>(at.valid), static_cast<unsigned long long>(at.capture),
+       static_cast<unsigned long long>(at.capture + 1), static_cast<unsigned long long>(update_at),
+       static_cast<unsigned long long>(at.capture + 7));
+  for (const std::string& text : open_c7) note("in c + 7: %s (open)", text.c_str());
+
+  // ABORT ACCEPTED IN EVERY CYCLE FROM THE END OF THE TEST PASS TO THE RETEST PASS
+  const uint64_t capture = at.capture;
+  std::string trail;  // stage seen for each ABORT cycle, x where the run was not aborted
   std::array<int, 4> count{};
+  std::array<std::set<uint64_t>, 4> done_after{};  // cycles from ABORT to done, open
+  std::set<uint64_t> retest_accesses;  // of the retest pass before the end, open
+  uint32_t verdicts_seen = 0;  // instances whose test verdict an earlier ABORT left readable
   for (uint64_t offset = first; offset <= last; ++offset) {
-    const std::string when = "ABORT " + std::to_string(offset) + " cycles after START";
-    bench.arm(case_bound(bound + fuse::load_cycles(hand.old_model, 1, 0, bench.chain_len)));
-    restore(when);
+    const std::string when = "ABORT accepted " + std::to_string(offset) + " cycles after START";
+    const char* text = when.c_str();
+    const Stage want = stage_for_abort(offset, capture);
+    bench.arm(case_bound(run_limit));
+    hand.restore(when);
+    bench.wr(kIrqStatus, kIrqAll);
+    bench.wr(kIrqEn, kIrqRun);
+    const uint32_t chain_before = bench.rd(kChainStatus);
+    pins.arm(h.cycle());
     const size_t from = bench.changes.size();
     const uint64_t rises = bench.done_rises;
     const uint64_t accepted = bench.write_at(kCtrl, kStart);
-    check(accepted != 0, "%s: START refused", when.c_str());
+    check(accepted != 0, "%s: START refused", text);
     h.clock(offset - kApbLead);
     const uint64_t abort_at = bench.write_at(kCtrl, kAbort);
-    check(abort_at == accepted + offset, "%s: the ABORT write ended in cycle %llu, not %llu",
-          when.c_str(), static_cast<unsigned long long>(abort_at),
-          static_cast<unsigned long long>(accepted + offset));
-    check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "%s: no done", when.c_str());
+    check(abort_at == accepted + offset, "%s: the ABORT write ended %lld cycles after START", text,
+          static_cast<long long>(abort_at) - static_cast<long long>(accepted));
+    check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "%s: no done", text);
     bench.wait_chain_idle();
     h.clock(search_bound(h, sel) + 32);
+    pins.disarm();
 
-    // Status of an aborted run
+    // ABORT met a busy run, so it is taken
+    check(pins.at(abort_at - 1).busy && pins.at(abort_at).busy,
+          "%s: o_busy %d when the ABORT was served and %d when it was accepted", text,
+          pins.at(abort_at - 1).busy, pins.at(abort_at).busy);
+    const uint64_t done = check_run_pins(pins, accepted, sel, when);
+    check(bench.done_rises - rises == 1, "%s: o_done rose %llu times", text,
+          static_cast<unsigned long long>(bench.done_rises - rises));
+
+    // Registers after the run
     const uint32_t status = bench.rd(kStatus);
+    const uint32_t run_cycles = bench.rd(kRunCycles);
+    const uint32_t irq = bench.rd(kIrqStatus);
     const uint32_t ra = bench.rd(kRaStatus);
     const uint32_t verdicts = bench.rd(kRaVerdictLo);
+    const uint32_t verdicts_hi = bench.rd(kRaVerdictHi);
     const uint32_t retest = bench.rd(kRetestVerdictLo);
+    const uint32_t retest_hi = bench.rd(kRetestVerdictHi);
     const uint32_t inst_fail = bench.rd(kInstFail);
     const uint32_t chain = bench.rd(kChainStatus);
-    const bool aborted = (status & (kStBusy | kStDone | kStError | kStAborted)) == (kStDone | kStAborted);
-    check(aborted, "%s: STATUS 0x%08x, expected done and aborted without error", when.c_str(), status);
-    if (!aborted) {
-      note("%s: RA_STATUS 0x%x RETEST_VERDICT_LO 0x%08x CHAIN_STATUS 0x%x, the rest of the checks "
-           "skipped", when.c_str(), ra, retest, chain);
-      if (bench.rd(kFuseStatus) & kFsBusy) bench.wait_fuse_idle();
-      trail += 'x';
-      continue;
+    const uint32_t log_count = bench.rd(kLogCount);
+    const uint32_t log_total = bench.rd(kLogTotal);
+    const uint32_t log_overflow = bench.rd(kLogOverflow);
+    std::vector<uint32_t> fail_count;
+    for (int i = 0; i < h.num_inst(); ++i) {
+      fail_count.push_back(bench.rd(kFailCount + static_cast<uint32_t>(i)));
     }
-    check(bench.done_rises - rises == 1, "%s: o_done rose %llu times", when.c_str(),
-          static_cast<unsigned long long>(bench.done_rises - rises));
-    check(!(ra & kRaValid), "%s: RA_STATUS 0x%x valid after ABORT", when.c_str(), ra);
-    check(retest == kAllNotRun, "%s: RETEST_VERDICT_LO 0x%08x", when.c_str(), retest);
-    check(!(chain & kChainBusy), "%s: CHAIN_STATUS 0x%x busy long after done", when.c_str(), chain);
-
-    // Applied repair: the old words or the captured ones, all in one cycle, no
-    // later than 8 cycles after the ABORT and when the run without ABORT applied them
     const std::vector<RepairWord> now = bench.applied();
+
+    // Stage seen
+    const bool aborted = (status & (kStBusy | kStDone | kStError | kStAborted)) == (kStDone | kStAborted);
     const bool updated = now == captured;
-    check(updated || now == old, "%s: applied repair neither the old nor the captured one",
-          when.c_str());
-    bench.check_changes(from, old, updated ? captured : old, when);
+    const Stage before_update = (chain & kChainCaptured) ? kCaptured : kNoCapture;
+    const Stage seen = (ra & kRaRetest) ? kRetestStarted : (updated ? kApplied : before_update);
+    trail += aborted ? static_cast<char>('0' + seen) : 'x';
+    ++count[seen];
+    if (done != 0) done_after[seen].insert(done - abort_at);
+    check(seen == want, "%s, capture given at %llu: expected \"%s\", seen \"%s\"", text,
+          static_cast<unsigned long long>(capture), kStageNames[want], kStageNames[seen]);
+
+    // Status, cycles and interrupt, exact
+    const bool retest_pass = want == kRetestStarted;
+    const uint32_t fails = retest_pass ? 0u : test_fails;
+    const uint32_t expected = kStReady | kStDone | kStAborted | kStRepairValid | (fails ? kStFail : 0u);
+    check(status == expected, "%s: STATUS 0x%08x, expected 0x%08x", text, status, expected);
+    check(h.repair_valid(), "%s: o_repair_valid low", text);
+    check(done == 0 || run_cycles == done - accepted, "%s: RUN_CYCLES %u, done rose %llu cycles after START",
+          text, run_cycles, static_cast<unsigned long long>(done - accepted));
+    check(irq == kIrqDone, "%s: IRQ_STATUS 0x%x, expected done only", text, irq);
+
+    // Applied repair, changed in c + 5 and at most 4 cycles after the ABORT
+    const bool applies = want >= kApplied;
+    check(now == (applies ? captured : old), "%s: applied repair is the %s one, expected the %s one", text,
+          updated ? "captured" : (now == old ? "old" : "neither old nor captured"),
+          applies ? "captured" : "old");
+    bench.check_changes(from, old, applies ? captured : old, when);
     if (bench.changes.size() > from) {
       const uint64_t change = bench.changes[from].first;
-      check(change <= abort_at + chain::kUpdateApply, "%s: o_mem_repair changed %llu cycles after "
-            "the ABORT write", when.c_str(), static_cast<unsigned long long>(change - abort_at));
-      check(change - accepted == update_at, "%s: repair applied %llu cycles after START, %llu "
-            "without ABORT", when.c_str(), static_cast<unsigned long long>(change - accepted),
-            static_cast<unsigned long long>(update_at));
+      check(change == accepted + capture + 5, "%s: o_mem_repair changed %llu cycles after START, expected "
+            "c + 5 = %llu", text, static_cast<unsigned long long>(change - accepted),
+            static_cast<unsigned long long>(capture + 5));
+      check(change <= abort_at + 4, "%s: o_mem_repair changed %lld cycles after the ABORT, at most 4", text,
+            static_cast<long long>(change) - static_cast<long long>(abort_at));
     }
 
-    // Stage reached, in step order and never going back as the ABORT comes later
-    const bool retest_started = (ra & kRaRetest) != 0;
-    const bool captured_bit = (chain & kChainCaptured) != 0;
-    const bool valid_bit = (chain & kChainValid) != 0;
-    const int stage = retest_started ? kRetestStarted
-                                     : (updated ? kApplied : (captured_bit ? kCaptured : kNoCapture));
-    ++count[stage];
-    trail += static_cast<char>('0' + stage);
-    check(stage >= previous, "%s: %s, but an earlier ABORT reached %s", when.c_str(),
-          kStageNames[stage], kStageNames[previous]);
-    previous = stage;
-    if (stage == kRetestStarted) check(updated, "%s: retest pass started without the update", when.c_str());
-    if (stage >= kApplied) {
-      check(!captured_bit && valid_bit, "%s: CHAIN_STATUS 0x%x after the update", when.c_str(), chain);
-    } else if (stage == kCaptured) {
-      check(valid_bit, "%s: CHAIN_STATUS 0x%x, captured without valid", when.c_str(), chain);
+    // Chain and analysis registers, exact
+    const uint32_t chain_want = chain_status_after_abort(want, chain_before);
+    check(chain == chain_want, "%s: CHAIN_STATUS 0x%x, expected 0x%x", text, chain, chain_want);
+    const uint32_t ra_want = retest_pass ? kRaRetest : 0u;
+    check(ra == ra_want, "%s: RA_STATUS 0x%x, expected 0x%x", text, ra, ra_want);
+    check(retest == kAllNotRun && retest_hi == kAllNotRun && verdicts_hi == kAllNotRun,
+          "%s: RETEST_VERDICT_LO 0x%08x, RETEST_VERDICT_HI 0x%08x, RA_VERDICT_HI 0x%08x, expected every field "
+          "not run", text, retest, retest_hi, verdicts_hi);
+
+    // Test verdicts, exact from v
+    if (offset >= at.valid) {
+      check(verdicts == test_verdicts, "%s: RA_VERDICT_LO 0x%08x, test pass 0x%08x", text, verdicts,
+            test_verdicts);
     } else {
-      check(!valid_bit, "%s: CHAIN_STATUS 0x%x, valid without a capture", when.c_str(), chain);
+      for (int i = 0; i < 16; ++i) {
+        const uint32_t field = verdict_field(verdicts, i);
+        const uint32_t test_field = verdict_field(test_verdicts, i);
+        const bool readable = field == test_field;
+        check(readable || open_verdict_before_valid(field, (verdicts_seen >> i) & 1u),
+              "%s: RA_VERDICT_LO instance %d reads %u, test pass %u%s", text, i, field, test_field,
+              ((verdicts_seen >> i) & 1u) ? ", after an earlier ABORT left it readable" : "");
+        if (readable) verdicts_seen |= 1u << i;
+      }
     }
 
-    // Verdicts and fails of the test pass
-    if (verdicts == test_verdicts) verdicts_seen = true;
-    check(verdicts == test_verdicts || (!verdicts_seen && stage == kNoCapture && verdicts == kAllNotRun),
-          "%s: RA_VERDICT_LO 0x%08x, test pass 0x%08x", when.c_str(), verdicts, test_verdicts);
-    check(inst_fail == r.test.outcome.inst_fail || (stage == kRetestStarted && inst_fail == 0),
-          "%s: INST_FAIL 0x%x, test pass 0x%x", when.c_str(), inst_fail, r.test.outcome.inst_fail);
-    check(((status & kStFail) != 0) == (inst_fail != 0), "%s: STATUS.fail with INST_FAIL 0x%x",
-          when.c_str(), inst_fail);
+    // Fails of the pass that the run ended in, exact
+    check(inst_fail == fails, "%s: INST_FAIL 0x%x, expected 0x%x", text, inst_fail, fails);
+    for (int i = 0; i < h.num_inst(); ++i) {
+      const uint32_t want_count = retest_pass ? 0u : r.test.outcome.fail_count[i];
+      check(fail_count[i] == want_count, "%s: FAIL_COUNT[%d] %u, expected %u", text, i, fail_count[i],
+            want_count);
+    }
+    const LogPrediction& log = retest_pass ? r.retest.outcome.log : test_log;
+    check(log_count == log.log_count && log_total == log.log_total && log_overflow == log.log_overflow,
+          "%s: LOG_COUNT %u LOG_TOTAL %u LOG_OVERFLOW %u, expected %u %u %u", text, log_count, log_total,
+          log_overflow, log.log_count, log.log_total, log.log_overflow);
+    const std::string records = log_mismatch(h, log);
+    check(records.empty(), "%s: log %s", text, records.c_str());
 
-    // PROGRAM stays refused; a capture made and not applied stays in the chain,
-    // and a new CAPTURE takes the applied words
+    // Memory accesses, a prefix of the reference run
+    const std::vector<Access> seen_accesses = pins.accesses(accepted);
+    bool prefix = seen_accesses.size() <= reference.size();
+    for (size_t k = 0; prefix && k < seen_accesses.size(); ++k) prefix = seen_accesses[k] == reference[k];
+    check(prefix, "%s: the %zu memory accesses are not the first ones of the reference run", text,
+          seen_accesses.size());
+    if (offset > hand.test_end) {
+      check(seen_accesses.size() >= test_accesses, "%s: %zu of the %zu test pass accesses made", text,
+            seen_accesses.size(), test_accesses);
+    }
+    if (!retest_pass) {
+      check(seen_accesses.size() <= test_accesses, "%s: %zu accesses after the test pass without a retest pass",
+            text, seen_accesses.size() - test_accesses);
+    } else if (seen_accesses.size() >= test_accesses) {
+      retest_accesses.insert(seen_accesses.size() - test_accesses);
+    }
+
+    // PROGRAM stays refused. The segments hold what the run left, and a new CAPTURE
+    // takes the applied words.
     expect_write_refused(h, kFuseCmd, kCmdProgram, "(PROGRAM after ABORT)");
-    if (count[stage] == 1) {
-      if (stage == kCaptured || stage >= kApplied) {
-        check_segments(bench, stage == kCaptured ? captured : now, sel, when);
-      }
+    if (count[seen] == 1) {
+      const std::vector<RepairWord>& segments =
+          seen == kNoCapture ? cleared : (seen == kCaptured ? captured : now);
+      check_segments(bench, segments, sel, when);
       chain_run(h, kCapture, when + ", CAPTURE");
       check_segments(bench, now, sel, when + ", CAPTURE after ABORT");
     }
@@ -1650,7 +2055,11 @@ void test_retest_abort_sweep() {
        static_cast<unsigned long long>(first), trail.c_str());
   for (int stage = 0; stage < 4; ++stage) {
     check(count[stage] > 0, "no ABORT cycle left the run at \"%s\"", kStageNames[stage]);
+    note("\"%s\": done rose%s cycles after the ABORT (open)", kStageNames[stage],
+         cycles_text(done_after[stage]).c_str());
   }
+  note("retest pass accesses before the end after an ABORT in the retest pass:%s (open)",
+       cycles_text(retest_accesses).c_str());
 }
 
 // Core reset swept over the retest hand-over: the run ends without done, the

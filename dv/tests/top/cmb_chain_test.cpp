@@ -21,11 +21,6 @@ using namespace cmb::test;
 
 namespace {
 
-constexpr uint32_t kFuseLoad = 1u << 0;
-constexpr uint32_t kFuseProgram = 1u << 1;
-constexpr uint32_t kFsBlank = 1u << 2;
-constexpr uint32_t kFsCorrupt = 1u << 3;
-constexpr uint32_t kFsApplied = 1u << 5;
 constexpr uint32_t kProgramOk = 1;
 constexpr uint32_t kProgramNothing = 2;
 
@@ -684,7 +679,7 @@ void test_valid_after_loads() {
 
   auto load = [&](const fuse::Array& array, const std::string& when) {
     h.fuse().array = array;
-    write_ok(h, kFuseCmd, kFuseLoad);
+    write_ok(h, kFuseCmd, kCmdLoad);
     h.clock(4);
     uint32_t status = read_ok(h, kFuseStatus);
     for (int k = 0; k < 4000 && (status & kFsBusy); ++k) {
@@ -773,7 +768,7 @@ void test_valid_after_program_and_retest() {
   const PassPrediction clean = predict_pass(h, copies, kMarchCm, sel, bench.model.applied());
   bench.run(kMarchCm, sel, "clean run");
   bench.wait_analysis("clean run");
-  check(fuse_command(kFuseProgram, "PROGRAM after a clean run") == kProgramNothing, "PROGRAM after a clean run did "
+  check(fuse_command(kCmdProgram, "PROGRAM after a clean run") == kProgramNothing, "PROGRAM after a clean run did "
         "not end with nothing to do");
   bench.check_status("after PROGRAM with nothing to do");
   bench.update("UPDATE after PROGRAM with nothing to do");
@@ -787,7 +782,7 @@ void test_valid_after_program_and_retest() {
   bench.run(kMarchCm, sel, "run with a stuck cell");
   bench.wait_analysis("run with a stuck cell");
   const size_t changes = bench.changes.size();
-  check(fuse_command(kFuseProgram, "PROGRAM") == kProgramOk, "PROGRAM did not end ok");
+  check(fuse_command(kCmdProgram, "PROGRAM") == kProgramOk, "PROGRAM did not end ok");
   bench.model.capture(true, repair.verdict, repair.word);
   check(bench.changes.size() == changes, "PROGRAM changed o_mem_repair");
   bench.check_status("after PROGRAM");
@@ -1127,7 +1122,7 @@ void test_busy_bounds() {
   expect_write_refused(h, kChainInst, 3, "while SHIFT runs");
   for (uint32_t w = 0; w < 3; ++w) expect_write_refused(h, kChainWord + w, 0x1234, "while SHIFT runs");
   expect_write_refused(h, kCtrl, kStart, "while SHIFT runs");
-  expect_write_refused(h, kFuseCmd, kFuseLoad, "while SHIFT runs");
+  expect_write_refused(h, kFuseCmd, kCmdLoad, "while SHIFT runs");
   const uint32_t busy = read_ok(h, kChainStatus);
   check(busy & kChainBusy, "CHAIN_STATUS 0x%x, the SHIFT ended before the refusals were checked", busy);
   wait_chain_idle(h);

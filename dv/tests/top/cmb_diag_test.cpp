@@ -14,16 +14,6 @@ using namespace cmb::test;
 
 namespace {
 
-// MODE stop fields
-uint32_t stop_bits(uint32_t stop_n) { return (1u << 11) | ((stop_n & 0xF) << 12); }
-
-// WATCHDOG
-// Every harness carries a monitor that ends the case once its cycle count passes the
-// limit that the case armed.
-uint64_t watchdog_limit = 0;
-
-void arm(Harness& h, uint64_t cycles) { watchdog_limit = h.cycle() + cycles; }
-
 // ASSERTIONS
 // Each harness adds the assertion errors of its cycles after the first reset to the
 // running case. Those of the first reset, from random state, are printed only.
@@ -52,10 +42,6 @@ void restore(Harness& h, const std::vector<MemModel>& copies) {
 
 uint64_t run_timeout(const RunOutcome& want) {
   return want.slots + want.pause_cycles + 40 * want.fails.size() + 20000;
-}
-
-void load_program(Harness& h, const RunConfig& config) {
-  check(!load_run_program(h, config), "microcode load refused");
 }
 
 // RECORDS
@@ -95,12 +81,6 @@ bool compare_records(const std::vector<FailRecord>& seen, const std::vector<Fail
   if (first < seen.size()) note("  seen  %s", seen[first].text().c_str());
   if (first < want.size()) note("  model %s", want[first].text().c_str());
   return false;
-}
-
-uint32_t sum_of(const std::vector<uint32_t>& counts) {
-  uint32_t sum = 0;
-  for (const uint32_t count : counts) sum += count;
-  return sum;
 }
 
 bool saturated(const std::vector<uint32_t>& counts) {
@@ -686,15 +666,6 @@ void test_replay_map(int map) {
 
 // DIRECTED CASES
 
-// Program that writes 0 and reads it back once, upwards
-std::vector<uint64_t> write_read() {
-  return {element(false, false, kLinear, 0, {kW0}), element(false, false, kLinear, 0, {kR0}), end()};
-}
-
-std::string saf(uint32_t word, uint32_t bit, bool one = true) {
-  return std::string(one ? "<x/1> " : "<x/0> ") + std::to_string(word) + ":" + std::to_string(bit);
-}
-
 void clear_all(Harness& h) {
   for (int i = 0; i < h.num_inst(); ++i) h.mem(i).clear_faults();
 }
@@ -901,7 +872,7 @@ void test_t5_resume_draining() {
             "offset %d: RESUME accepted before stopped (ends at +%lld, o_irq at +%lld)", offset,
             static_cast<long long>(end), static_cast<long long>(irq));
     }
-    if (!h->run_until([&] { return h->done() && !h->busy(); }, 20000)) {
+    if (!wait_run_end(*h, 20000)) {
       check(false, "offset %d: run did not finish", offset);
       recover(*h);
       continue;
@@ -1006,29 +977,59 @@ void test_t6_last_read() {
   run_compared(*h, config, "count mode, last reads fail");
 }
 
+// FIRST RUN AFTER POWER-UP
+// The reference for a run that follows an abort or reset, on a harness of its own
+struct Reference {
+  std::unique_ptr<Harness> harness;
+  RunConfig config;
+  HostRun run;
+};
+
+using Setup = std::function<void(Harness&)>;
+
+Reference power_up_run(uint64_t seed, const Setup& setup, uint32_t mode, uint32_t sel) {
+  Reference reference;
+  reference.harness = watched_harness(seed);
+  arm(*reference.harness, 2000000);
+  setup(*reference.harness);
+  reference.config = make_config(*reference.harness, mode, sel, write_read());
+  reference.run = run_compared(*reference.harness, reference.config, "first run after power-up");
+  return reference;
+}
+
+// A second harness of the seed with the same faults and program
+std::unique_ptr<Harness> second_harness(uint64_t seed, const Setup& setup, const RunConfig& config,
+                                        uint64_t cycles) {
+  auto h = watched_harness(seed);
+  arm(*h, cycles);
+  setup(*h);
+  load_program(*h, config);
+  return h;
+}
+
+// The run again after an abort or reset, against the first run after power-up
+void compare_with_reference(Harness& h, const Reference& reference, const char* after) {
+  const HostRun again = run_compared(h, reference.config, (std::string("run after ") + after).c_str());
+  check(again.result.run_cycles == reference.run.result.run_cycles, "RUN_CYCLES %u after %s, first run %u",
+        again.result.run_cycles, after, reference.run.result.run_cycles);
+  compare_records(again.records, reference.run.records, 0, "records against the first run");
+}
+
 // T7: abort while stopped with fails pending, then the same run again
 void test_t7_abort_stopped() {
   const uint64_t seed = 1007;
   const std::vector<uint32_t> insts = {2, 3, 6};
   uint32_t sel = 0;
+  for (const uint32_t i : insts) sel |= 1u << i;
   auto setup = [&](Harness& h) {
     for (const uint32_t i : insts) {
       h.mem(i).add_fault(saf(10, 1));
       h.mem(i).add_fault(saf(40, 2));
-      sel |= 1u << i;
     }
   };
-  // First run after power-up, for reference
-  auto fresh = watched_harness(seed);
-  arm(*fresh, 2000000);
-  setup(*fresh);
-  const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(0), sel, write_read());
-  const HostRun reference = run_compared(*fresh, config, "first run after power-up");
-
-  auto h = watched_harness(seed);
-  arm(*h, 2000000);
-  setup(*h);
-  load_program(*h, config);
+  const Reference reference = power_up_run(seed, setup, kSrcUcode | stop_bits(0), sel);
+  const RunConfig& config = reference.config;
+  auto h = second_harness(seed, setup, config, 2000000);
   const RunOutcome want = predict(*h, config);
   prepare_irq(*h, Master::kApb);
   check(!h->start(spec_of(config, 100000)), "START refused");
@@ -1037,7 +1038,7 @@ void test_t7_abort_stopped() {
   check((status & (kStStopped | kStBusy)) == (kStStopped | kStBusy), "STATUS 0x%08x, expected stopped",
         status);
   write_ok(*h, Master::kTap, kCtrl, kAbort);
-  check(h->run_until([&] { return h->done() && !h->busy(); }, 2000), "abort did not end the run");
+  check(wait_run_end(*h, 2000), "abort did not end the run");
   const RunResult aborted = h->collect();
   check((aborted.status & (kStDone | kStAborted | kStStopped | kStBusy)) == (kStDone | kStAborted),
         "STATUS 0x%08x after abort, expected done and aborted, not stopped", aborted.status);
@@ -1057,10 +1058,7 @@ void test_t7_abort_stopped() {
   check(prefix, "FAIL_COUNT after abort is not the count of a slot prefix of the model's fails");
 
   // START after the aborted stop run runs like the first run after power-up
-  const HostRun again = run_compared(*h, config, "run after abort");
-  check(again.result.run_cycles == reference.result.run_cycles, "RUN_CYCLES %u after abort, first run %u",
-        again.result.run_cycles, reference.result.run_cycles);
-  compare_records(again.records, reference.records, 0, "records against the first run");
+  compare_with_reference(*h, reference, "abort");
 }
 
 // T8: fails of one slot are logged in instance order
@@ -1094,16 +1092,9 @@ void test_t9_reset_stopped() {
     h.mem(6).add_fault(saf(7, 2));
     h.mem(6).add_fault(saf(9, 3));
   };
-  auto fresh = watched_harness(seed);
-  arm(*fresh, 2000000);
-  setup(*fresh);
-  const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(0), sel, write_read());
-  const HostRun reference = run_compared(*fresh, config, "first run after power-up");
-
-  auto h = watched_harness(seed);
-  arm(*h, 2000000);
-  setup(*h);
-  load_program(*h, config);
+  const Reference reference = power_up_run(seed, setup, kSrcUcode | stop_bits(0), sel);
+  const RunConfig& config = reference.config;
+  auto h = second_harness(seed, setup, config, 2000000);
   prepare_irq(*h, Master::kApb);
   check(!h->start(spec_of(config, 100000)), "START refused");
   check(h->run_until([&] { return h->irq(); }, 100000), "no stop");
@@ -1129,10 +1120,7 @@ void test_t9_reset_stopped() {
   check(read_ok(*h, Master::kApb, kLogRec) == 0, "record 0 after reset");
   check(read_ok(*h, Master::kApb, kMode) == 0, "MODE after reset");
 
-  const HostRun again = run_compared(*h, config, "run after reset");
-  check(again.result.run_cycles == reference.result.run_cycles, "RUN_CYCLES %u after reset, first run %u",
-        again.result.run_cycles, reference.result.run_cycles);
-  compare_records(again.records, reference.records, 0, "records against the first run");
+  compare_with_reference(*h, reference, "reset");
 }
 
 // Abort with records still on their way to the log, then START
@@ -1147,17 +1135,11 @@ void test_abort_in_flight() {
       h.mem(i).add_fault(saf(11, 2));
     }
   };
-  auto fresh = watched_harness(seed);
-  arm(*fresh, 2000000);
-  setup(*fresh);
-  const RunConfig config = make_config(*fresh, kSrcUcode | stop_bits(2), sel, write_read());
-  const HostRun reference = run_compared(*fresh, config, "first run after power-up");
+  const Reference reference = power_up_run(seed, setup, kSrcUcode | stop_bits(2), sel);
+  const RunConfig& config = reference.config;
 
   // Stop mode: ABORT while the fails of word 10 are on their way
-  auto h = watched_harness(seed);
-  arm(*h, 4000000);
-  setup(*h);
-  load_program(*h, config);
+  auto h = second_harness(seed, setup, config, 4000000);
   const RunOutcome want = predict(*h, config);
   int64_t abort_at = -1;
   uint64_t seen_access = 0;
@@ -1180,7 +1162,7 @@ void test_abort_in_flight() {
     seen_access = 0;
     abort_at = offset;
     check(!h->start(spec_of(config, 100000)), "offset %d: START refused", offset);
-    if (!h->run_until([&] { return h->done() && !h->busy(); }, 100000)) {
+    if (!wait_run_end(*h, 100000)) {
       check(false, "offset %d: aborted run did not end", offset);
       recover(*h);
       continue;
@@ -1197,9 +1179,9 @@ void test_abort_in_flight() {
           offset, log.count, log.total, log.overflow);
     note("offset %d: %u records logged before the abort took effect", offset, log.count);
     const HostRun again = run_compared(*h, config, "run after abort in flight");
-    check(again.result.run_cycles == reference.result.run_cycles,
+    check(again.result.run_cycles == reference.run.result.run_cycles,
           "offset %d: RUN_CYCLES %u after abort, first run %u",
-          offset, again.result.run_cycles, reference.result.run_cycles);
+          offset, again.result.run_cycles, reference.run.result.run_cycles);
   }
 
   // Count mode with garbage: ABORT in mid-run with the FIFOs full of fails
@@ -1214,7 +1196,7 @@ void test_abort_in_flight() {
   h->clock(1024 + 300);
   write_ok(*h, Master::kApb, kCtrl, kAbort);
   const uint64_t abort_cycle = h->cycle();
-  check(h->run_until([&] { return h->done() && !h->busy(); }, 2000), "garbage abort did not end the run");
+  check(wait_run_end(*h, 2000), "garbage abort did not end the run");
   note("garbage run ended %llu cycles after ABORT",
        static_cast<unsigned long long>(h->cycle() - abort_cycle));
   const RunResult aborted = h->collect();
@@ -1399,7 +1381,7 @@ void test_access_after_resets() {
   check(h->run_until([&] { return h->irq(); }, 100000), "no second stop");
   write_ok(*h, Master::kApb, kIrqStatus, kIrqStopped);
   check(h->resume(Master::kApb).ok(), "second RESUME");
-  check(h->run_until([&] { return h->done() && !h->busy(); }, 100000), "run did not end");
+  check(wait_run_end(*h, 100000), "run did not end");
   check(read_ok(*h, Master::kApb, kLogTotal) == 2, "LOG_TOTAL after the run with TRST");
 }
 
@@ -1433,16 +1415,21 @@ void test_dr3_alternate_slots() {
   note("%u stops", run.stops);
 }
 
+// Garbage on every read of the instances, returned as an INST_SEL value
+uint32_t add_garbage(Harness& h, const std::vector<uint32_t>& insts) {
+  uint32_t sel = 0;
+  for (const uint32_t i : insts) {
+    h.mem(i).add_fault("GARBAGE");
+    sel |= 1u << i;
+  }
+  return sel;
+}
+
 // Garbage on three instances, stop after every record
 void test_garbage_stop() {
   auto h = watched_harness(1015);
   arm(*h, 8000000);
-  const std::vector<uint32_t> insts = {2, 3, 6};
-  uint32_t sel = 0;
-  for (const uint32_t i : insts) {
-    h->mem(i).add_fault("GARBAGE");
-    sel |= 1u << i;
-  }
+  const uint32_t sel = add_garbage(*h, {2, 3, 6});
   const std::vector<uint64_t> program = {element(false, false, kLinear, 0, {kW0}),
                                          element(false, false, kLinear, 0, {kR0}),
                                          element(true, false, kLinear, 0, {kR1}), end()};
@@ -1465,12 +1452,7 @@ void test_garbage_stop() {
 void test_garbage_saturation() {
   auto h = watched_harness(1016);
   arm(*h, 4000000);
-  const std::vector<uint32_t> insts = {2, 3, 6};
-  uint32_t sel = 0;
-  for (const uint32_t i : insts) {
-    h->mem(i).add_fault("GARBAGE");
-    sel |= 1u << i;
-  }
+  const uint32_t sel = add_garbage(*h, {2, 3, 6});
   // Nine passes of eight reads over 1,024 words: 73,728 reads on instance 2
   const std::vector<uint64_t> program = {rep_begin(8),
                                          element(false, false, kLinear, 0,
@@ -1576,7 +1558,7 @@ void test_openocd(const std::string& config_file, const std::string& log_file) {
   check(!error && want.fails.size() == 2 && second.same_fields(want.fails[1]), "second record differs");
   write_ok(*h, Master::kApb, kIrqStatus, kIrqStopped);
   check(h->resume(Master::kApb).ok(), "last RESUME refused");
-  check(h->run_until([&] { return h->done() && !h->busy(); }, 100000), "run did not end");
+  check(wait_run_end(*h, 100000), "run did not end");
 }
 
 // One stop with a second instance in the group, for every instance of the build. The

@@ -17,27 +17,6 @@ using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kFuseSense = 0x0C3;
-constexpr uint32_t kFusePulse = 0x0C4;
-constexpr uint32_t kFuseAddr = 0x0C5;
-constexpr uint32_t kFuseRdata = 0x0C6;
-constexpr uint32_t kFuseRcheck = 0x0C7;
-constexpr uint32_t kFuseImage = 0x0C8;
-
-// FIELDS
-constexpr uint32_t kCmdLoad = 1u << 0;
-constexpr uint32_t kCmdProgram = 1u << 1;
-constexpr uint32_t kCmdRecover = 1u << 2;
-constexpr uint32_t kCmdRead = 1u << 3;
-
-constexpr uint32_t kFsPending = 1u << 1;
-constexpr uint32_t kFsBlank = 1u << 2;
-constexpr uint32_t kFsCorrupt = 1u << 3;
-constexpr uint32_t kFsInterrupted = 1u << 4;
-constexpr uint32_t kFsApplied = 1u << 5;
-constexpr uint32_t kFsVoid = 1u << 6;
-
 std::string repair_text(const RepairWord& word) {
   const Bits packed = word.packed();
   char text[64];

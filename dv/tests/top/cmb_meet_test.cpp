@@ -5,7 +5,6 @@
 #include <functional>
 #include <memory>
 #include <string>
-#include <tuple>
 #include <vector>
 
 #include "cmb_harness.h"
@@ -19,42 +18,16 @@ using namespace cmb::test;
 namespace {
 
 // REGISTERS AND FIELDS
-constexpr uint32_t kFuseAddr = 0x0C5;
-constexpr uint32_t kFuseRdata = 0x0C6;
-constexpr uint32_t kRomSel = 0x0E2;
-constexpr uint32_t kCmdProgram = 1u << 1;
-constexpr uint32_t kCmdRead = 1u << 3;
 constexpr uint32_t kModeRetest = 1u << 16;
 constexpr uint32_t kStErrCode = 0xF00u;
 constexpr uint32_t kNotRun = 3;
 
 uint32_t verdict_of(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
 
-// PROGRAMS AND FAULTS
-std::vector<uint64_t> write_read() {
-  return {element(false, false, kLinear, 0, {kW0}), element(false, false, kLinear, 0, {kR0}), end()};
-}
-
-std::string saf(uint32_t word, uint32_t bit) {
-  return "<x/1> " + std::to_string(word) + ":" + std::to_string(bit);
-}
-
-ApbBfm::Transfer transfer(bool write, uint32_t addr, uint32_t data = 0) {
-  ApbBfm::Transfer item;
-  item.write = write;
-  item.addr = addr;
-  item.wdata = data;
-  return item;
-}
-
-bool wait_end(Harness& h, uint64_t limit) {
-  return h.run_until([&h] { return h.done() && !h.busy(); }, limit);
-}
-
 void abort_run(Harness& h) {
   if (!h.busy()) return;
   write_ok(h, Master::kApb, kCtrl, kAbort);
-  check(wait_end(h, 200000), "ABORT did not end the run");
+  check(wait_run_end(h, 200000), "ABORT did not end the run");
 }
 
 void wait_fuse_idle(Harness& h) {
@@ -161,7 +134,7 @@ struct ApbTimer {
   explicit ApbTimer(Harness& h) {
     h.apb().wait_idle();
     const uint64_t posted = h.cycle();
-    const size_t index = h.apb().post(transfer(false, kId));
+    const size_t index = h.apb().post(apb_transfer(false, kId));
     h.apb().wait_idle();
     lead = h.apb().results()[index].end_cycle - posted;
     waits = h.apb().results()[index].waits;
@@ -200,6 +173,15 @@ struct ApbTimer {
     h.apb().wait_idle();
     return pair_at(h, h.cycle() + lead, first, second);
   }
+
+  // The second transfer aimed at offset edges after the end of the first. Three
+  // edges is back to back.
+  std::pair<ApbBfm::Transfer, ApbBfm::Transfer> after(Harness& h, const ApbBfm::Transfer& first, uint64_t offset,
+                                                      const ApbBfm::Transfer& second) const {
+    if (offset == 3) return pair(h, first, second);
+    const ApbBfm::Transfer one = now(h, first);
+    return {one, at(h, one.end_cycle + offset, second)};
+  }
 };
 
 // TAP LAUNCH TIMING
@@ -212,17 +194,6 @@ uint64_t launch_time(const Harness& h) {
   const uint64_t now = h.time_ps();
   const uint64_t fall = now <= first_fall ? first_fall : first_fall + (now - first_fall + period - 1) / period * period;
   return fall + period / 2 + 2 * period;
-}
-
-// REGACC response after at least 8 TCK in Run-Test/Idle, polled while pending
-uint64_t poll_response(Harness& h) {
-  h.tap().idle(8);
-  uint64_t response = h.tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h.tap().idle(8);
-    response = h.tap().poll();
-  }
-  return response;
 }
 
 // Response classes of a request that met a core reset, in the order in which they
@@ -310,7 +281,7 @@ void test_arbiter_same_cycle() {
 
   // o_busy rises at a fixed distance from the PREADY edge of a START
   const uint64_t before = h->cycle();
-  const ApbBfm::Transfer start = apb.now(*h, transfer(true, kCtrl, kStart));
+  const ApbBfm::Transfer start = apb.now(*h, apb_transfer(true, kCtrl, kStart));
   h->clock(8);
   const uint64_t rise = PinTrace::after(trace->busy_rises, before);
   check(!start.slverr && rise != 0, "APB START refused or no busy rise");
@@ -344,7 +315,7 @@ void test_arbiter_same_cycle() {
     h->tap().unpark();
     const uint64_t launched = h->cycle();
     size_t index = SIZE_MAX;
-    if (aim >= 0) index = apb.post_at(*h, launched + static_cast<uint64_t>(aim), transfer(true, kMode, new_mode));
+    if (aim >= 0) index = apb.post_at(*h, launched + static_cast<uint64_t>(aim), apb_transfer(true, kMode, new_mode));
     h->apb().wait_idle();
     const RegResult tap = TapBfm::decode(poll_response(*h));
     m.tap_ok = tap.ok();
@@ -408,7 +379,7 @@ void test_arbiter_same_cycle() {
   // Interleaved microcode loads corrupt the entries, but each UCODE_HI write counts once
   write_ok(*h, Master::kApb, kUcodeAddr, 0);
   h->apb().clear_results();
-  for (uint32_t k = 0; k < 600; ++k) h->apb().post(transfer(true, k % 2 ? kUcodeHi : kUcodeLo, k));
+  for (uint32_t k = 0; k < 600; ++k) h->apb().post(apb_transfer(true, k % 2 ? kUcodeHi : kUcodeLo, k));
   int tap_writes = 0;
   while (!h->apb().idle() && tap_writes < 3) {
     write_ok(*h, Master::kTap, kUcodeHi, 0x7000u + static_cast<uint32_t>(tap_writes));
@@ -453,7 +424,7 @@ void test_apb_meets_reset() {
         h->apb().clear_results();
         if (fall == 0) ((*h).*pin.set)(false);
         const uint64_t posted = h->cycle();
-        const size_t index = h->apb().post(write ? transfer(true, kIrqEn, 0x5) : transfer(false, kId));
+        const size_t index = h->apb().post(write ? apb_transfer(true, kIrqEn, 0x5) : apb_transfer(false, kId));
         if (fall > 0) {
           h->clock(fall - 1);
           ((*h).*pin.set)(false);
@@ -507,10 +478,10 @@ void test_apb_meets_reset() {
         const uint64_t post_edge = static_cast<uint64_t>(static_cast<int64_t>(high) + setup_at - 2);
         ApbBfm::Transfer item;
         switch (kind) {
-          case kReadIrqEn: item = transfer(false, kIrqEn); break;
-          case kWriteIrqEn: item = transfer(true, kIrqEn, 0x9); break;
-          case kReadStatus: item = transfer(false, kStatus); break;
-          case kStartRun: item = transfer(true, kCtrl, kStart); break;
+          case kReadIrqEn: item = apb_transfer(false, kIrqEn); break;
+          case kWriteIrqEn: item = apb_transfer(true, kIrqEn, 0x9); break;
+          case kReadStatus: item = apb_transfer(false, kStatus); break;
+          case kStartRun: item = apb_transfer(true, kCtrl, kStart); break;
         }
         size_t index = 0;
         if (post_edge < high - 1) {
@@ -807,7 +778,7 @@ struct RunSweep {
     write_ok(h, Master::kApb, kMode, config.mode);
     want = predict(h, config);
     const uint64_t s = start();
-    check(wait_end(h, 4 * bound()), "clean run did not end");
+    check(wait_run_end(h, 4 * bound()), "clean run did not end");
     done_at = PinTrace::after(trace->done_rises, s - apb.lead) - s;
     clean = h.collect();
     compare_fail_counts(h, clean, want, "clean run");
@@ -818,7 +789,7 @@ struct RunSweep {
   // PREADY edge of an accepted START
   uint64_t start() {
     write_ok(h, Master::kApb, kIrqStatus, 0xF);
-    const ApbBfm::Transfer t = apb.now(h, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer t = apb.now(h, apb_transfer(true, kCtrl, kStart));
     check(!t.slverr, "START refused");
     return t.end_cycle;
   }
@@ -827,22 +798,14 @@ struct RunSweep {
   // run that the request started are over on return
   ApbBfm::Transfer probe(uint64_t offset, const ApbBfm::Transfer& item) {
     arm(h, case_bound(4 * bound()));
-    uint64_t s = 0;
-    ApbBfm::Transfer t;
-    if (offset == 3) {
-      write_ok(h, Master::kApb, kIrqStatus, 0xF);
-      const auto both = apb.pair(h, transfer(true, kCtrl, kStart), item);
-      check(!both.first.slverr, "START refused");
-      s = both.first.end_cycle;
-      t = both.second;
-    } else {
-      s = start();
-      t = apb.at(h, s + offset, item);
-    }
+    write_ok(h, Master::kApb, kIrqStatus, 0xF);
+    const auto [go, t] = apb.after(h, apb_transfer(true, kCtrl, kStart), offset, item);
+    check(!go.slverr, "START refused");
+    const uint64_t s = go.end_cycle;
     check(t.end_cycle == s + offset, "request aimed at %llu ended at %lld", static_cast<unsigned long long>(offset),
           diff(t.end_cycle, s));
     check(t.waits == apb.waits, "request at %llu waited %u cycles", static_cast<unsigned long long>(offset), t.waits);
-    check(wait_end(h, 4 * bound()), "run with a request at %llu did not end", static_cast<unsigned long long>(offset));
+    check(wait_run_end(h, 4 * bound()), "run with a request at %llu did not end", static_cast<unsigned long long>(offset));
     return t;
   }
 };
@@ -863,7 +826,7 @@ void test_run_end_meets_requests() {
   std::vector<uint64_t> offsets;
   for (uint64_t k = run.done_at - 8; k <= run.done_at + 6; ++k) offsets.push_back(k);
   std::vector<uint32_t> status(offsets.size());
-  for (size_t n = 0; n < offsets.size(); ++n) status[n] = run.probe(offsets[n], transfer(false, kStatus)).rdata;
+  for (size_t n = 0; n < offsets.size(); ++n) status[n] = run.probe(offsets[n], apb_transfer(false, kStatus)).rdata;
   size_t first_idle = offsets.size();
   for (size_t n = 0; n < offsets.size(); ++n) {
     if (!(status[n] & kStBusy)) {
@@ -887,7 +850,7 @@ void test_run_end_meets_requests() {
 
     // START
     const uint64_t rises = h->cycle();
-    const ApbBfm::Transfer start = run.probe(k, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer start = run.probe(k, apb_transfer(true, kCtrl, kStart));
     check(start.slverr == busy_at(k), "START at %llu %s while STATUS reads busy %d", at,
           start.slverr ? "refused" : "accepted", busy_at(k));
     if (!start.slverr) {
@@ -901,7 +864,7 @@ void test_run_end_meets_requests() {
     }
 
     // ABORT
-    run.probe(k, transfer(true, kCtrl, kAbort));
+    run.probe(k, apb_transfer(true, kCtrl, kAbort));
     const RunResult aborted = h->collect();
     if (busy_at(k)) {
       check((aborted.status & (kStDone | kStAborted | kStError | kStBusy)) == (kStDone | kStAborted),
@@ -916,7 +879,7 @@ void test_run_end_meets_requests() {
     }
 
     // Run-changing write
-    const ApbBfm::Transfer write = run.probe(k, transfer(true, kMode, other_mode));
+    const ApbBfm::Transfer write = run.probe(k, apb_transfer(true, kMode, other_mode));
     const uint32_t mode_now = read_ok(*h, Master::kApb, kMode);
     check(write.slverr == busy_at(k) && mode_now == (busy_at(k) ? mode : other_mode),
           "MODE write at %llu: slverr %d, MODE 0x%x, STATUS read busy %d", at, write.slverr, mode_now, busy_at(k));
@@ -930,8 +893,8 @@ void test_run_end_meets_requests() {
   std::vector<uint32_t> seen;
   std::vector<uint32_t> kept;
   for (uint64_t k = end_k - 5; k <= end_k + 3; ++k) {
-    seen.push_back(run.probe(k, transfer(false, kIrqStatus)).rdata & kIrqDone);
-    run.probe(k, transfer(true, kIrqStatus, kIrqDone));
+    seen.push_back(run.probe(k, apb_transfer(false, kIrqStatus)).rdata & kIrqDone);
+    run.probe(k, apb_transfer(true, kIrqStatus, kIrqDone));
     kept.push_back(read_ok(*h, Master::kApb, kIrqStatus) & kIrqDone);
   }
   size_t first_set = seen.size();
@@ -954,7 +917,7 @@ void test_run_end_meets_requests() {
   // ABORT in the first cycles of a run, then a run like the first
   for (uint64_t k = 3; k <= 16; ++k) {
     const unsigned long long at = k;
-    run.probe(k, transfer(true, kCtrl, kAbort));
+    run.probe(k, apb_transfer(true, kCtrl, kAbort));
     const RunResult aborted = h->collect();
     check((aborted.status & (kStDone | kStAborted | kStError | kStBusy)) == (kStDone | kStAborted),
           "ABORT at %llu: STATUS 0x%08x", at, aborted.status);
@@ -964,7 +927,7 @@ void test_run_end_meets_requests() {
     }
     arm(*h, case_bound(4 * run.bound()));
     run.start();
-    check(wait_end(*h, 4 * run.bound()), "run after ABORT at %llu did not end", at);
+    check(wait_run_end(*h, 4 * run.bound()), "run after ABORT at %llu did not end", at);
     const RunResult again = h->collect();
     check((again.status & kStRunBits) == (clean.status & kStRunBits) && again.run_cycles == clean.run_cycles &&
               again.fail_count == clean.fail_count &&
@@ -1024,19 +987,12 @@ void test_start_meets_group_formation() {
       arm(*h, case_bound(4 * run_bound(want)));
       write_ok(*h, Master::kApb, change.addr, change.old_value);
       h->clock(100);
-      ApbBfm::Transfer write;
-      ApbBfm::Transfer start;
-      if (gap == 3) {
-        std::tie(write, start) =
-            apb.pair(*h, transfer(true, change.addr, change.new_value), transfer(true, kCtrl, kStart));
-      } else {
-        write = apb.now(*h, transfer(true, change.addr, change.new_value));
-        start = apb.at(*h, write.end_cycle + gap, transfer(true, kCtrl, kStart));
-      }
+      const auto [write, start] =
+          apb.after(*h, apb_transfer(true, change.addr, change.new_value), gap, apb_transfer(true, kCtrl, kStart));
       check(!write.slverr && !start.slverr, "%s: write or START refused", when.c_str());
       check(start.end_cycle - write.end_cycle == gap, "%s: START ended %lld edges after the write", when.c_str(),
             diff(start.end_cycle, write.end_cycle));
-      check(wait_end(*h, 4 * run_bound(want)), "%s: no done", when.c_str());
+      check(wait_run_end(*h, 4 * run_bound(want)), "%s: no done", when.c_str());
       RunResult result = h->collect();
       result.start_refused = start.slverr;
       compare_fail_counts(*h, result, want, when.c_str());
@@ -1048,13 +1004,9 @@ void test_start_meets_group_formation() {
       write_ok(*h, Master::kApb, change.addr, change.old_value);
       h->clock(100);
       const uint32_t before = read_ok(*h, Master::kApb, kOverweight);
-      ApbBfm::Transfer read;
-      if (gap == 3) {
-        read = apb.pair(*h, transfer(true, change.addr, change.new_value), transfer(false, kOverweight)).second;
-      } else {
-        const ApbBfm::Transfer w = apb.now(*h, transfer(true, change.addr, change.new_value));
-        read = apb.at(*h, w.end_cycle + gap, transfer(false, kOverweight));
-      }
+      const ApbBfm::Transfer read =
+          apb.after(*h, apb_transfer(true, change.addr, change.new_value), gap, apb_transfer(false, kOverweight))
+              .second;
       const bool settled = read.rdata == want.overweight;
       check(settled || (gap < limit && read.rdata == before), "%s: OVERWEIGHT 0x%x, old 0x%x, new 0x%x", when.c_str(),
             read.rdata, before, want.overweight);
@@ -1112,12 +1064,12 @@ void test_abort_meets_error() {
 
   auto start = [&] {
     arm(*h, case_bound(bound));
-    const ApbBfm::Transfer t = apb.now(*h, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer t = apb.now(*h, apb_transfer(true, kCtrl, kStart));
     check(!t.slverr, "START refused");
     return t.end_cycle;
   };
   const uint64_t s = start();
-  check(wait_end(*h, bound), "error run did not end");
+  check(wait_run_end(*h, bound), "error run did not end");
   const uint64_t done_at = PinTrace::after(trace->done_rises, s - apb.lead) - s;
   const RunResult error_run = h->collect();
   check((error_run.status & (kStDone | kStError | kStAborted)) == (kStDone | kStError) &&
@@ -1130,12 +1082,12 @@ void test_abort_meets_error() {
   for (uint64_t k = done_at - 30; k <= done_at + 4; ++k) {
     const unsigned long long at = k;
     const uint64_t s_read = start();
-    const uint32_t busy = apb.at(*h, s_read + k, transfer(false, kStatus)).rdata & kStBusy;
-    check(wait_end(*h, bound), "run did not end");
+    const uint32_t busy = apb.at(*h, s_read + k, apb_transfer(false, kStatus)).rdata & kStBusy;
+    check(wait_run_end(*h, bound), "run did not end");
     const uint64_t s_abort = start();
-    const ApbBfm::Transfer abort = apb.at(*h, s_abort + k, transfer(true, kCtrl, kAbort));
+    const ApbBfm::Transfer abort = apb.at(*h, s_abort + k, apb_transfer(true, kCtrl, kAbort));
     check(!abort.slverr && abort.end_cycle == s_abort + k, "ABORT at %llu refused or off its edge", at);
-    check(wait_end(*h, bound), "run with ABORT at %llu did not end", at);
+    check(wait_run_end(*h, bound), "run with ABORT at %llu did not end", at);
     const RunResult r = h->collect();
     const bool aborted = r.status & kStAborted;
     const bool error = r.status & kStError;
@@ -1167,16 +1119,10 @@ void test_abort_meets_error() {
   write_ok(*h, Master::kApb, kMode, kSrcRom);
   for (uint64_t k = 3; k <= 9; ++k) {
     arm(*h, case_bound(20000));
-    ApbBfm::Transfer abort;
-    if (k == 3) {
-      abort = apb.pair(*h, transfer(true, kCtrl, kStart), transfer(true, kCtrl, kAbort)).second;
-    } else {
-      const ApbBfm::Transfer go = apb.now(*h, transfer(true, kCtrl, kStart));
-      check(!go.slverr, "ROM START refused");
-      abort = apb.at(*h, go.end_cycle + k, transfer(true, kCtrl, kAbort));
-    }
+    const auto [go, abort] = apb.after(*h, apb_transfer(true, kCtrl, kStart), k, apb_transfer(true, kCtrl, kAbort));
+    check(!go.slverr, "ROM START refused");
     check(!abort.slverr, "ABORT at %llu of the ROM run refused", static_cast<unsigned long long>(k));
-    check(wait_end(*h, 1000), "ROM run with ROM_SEL = 0 did not end");
+    check(wait_run_end(*h, 1000), "ROM run with ROM_SEL = 0 did not end");
     const uint32_t status = read_ok(*h, Master::kApb, kStatus);
     check((status & (kStDone | kStError | kStAborted | kStBusy | kStErrCode)) == (kStDone | kStError | (6u << 8)),
           "ROM_SEL = 0, ABORT at %llu: STATUS 0x%08x, expected error 6 without aborted",
@@ -1203,14 +1149,14 @@ void test_log_read_meets_push() {
     arm(*h, case_bound(4 * run.bound()));
     const uint64_t s = run.start();
     h->apb().clear_results();
-    for (int k = 0; k < 1000; ++k) h->apb().post(transfer(false, kLogCount));
+    for (int k = 0; k < 1000; ++k) h->apb().post(apb_transfer(false, kLogCount));
     h->apb().wait_idle();
     for (const ApbBfm::Transfer& t : h->apb().results()) {
       for (uint32_t r = 0; r < 2; ++r) {
         if (coarse[r] == 0 && t.rdata > r) coarse[r] = t.end_cycle - s;
       }
     }
-    check(wait_end(*h, 4 * run.bound()), "coarse run did not end");
+    check(wait_run_end(*h, 4 * run.bound()), "coarse run did not end");
     check(coarse[0] != 0 && coarse[1] != 0, "coarse reads saw LOG_COUNT at %llu and %llu",
           static_cast<unsigned long long>(coarse[0]), static_cast<unsigned long long>(coarse[1]));
   }
@@ -1221,10 +1167,10 @@ void test_log_read_meets_push() {
     bool crossed = false;
     for (uint64_t k = coarse[r] - 3; k <= coarse[r] + 1; ++k) {
       const unsigned long long at = k;
-      const uint32_t count = run.probe(k, transfer(false, kLogCount)).rdata;
-      const uint32_t total = run.probe(k, transfer(false, kLogTotal)).rdata;
-      const uint32_t word0 = run.probe(k, transfer(false, kLogRec + 8 * r)).rdata;
-      const uint32_t word3 = run.probe(k, transfer(false, kLogRec + 8 * r + 3)).rdata;
+      const uint32_t count = run.probe(k, apb_transfer(false, kLogCount)).rdata;
+      const uint32_t total = run.probe(k, apb_transfer(false, kLogTotal)).rdata;
+      const uint32_t word0 = run.probe(k, apb_transfer(false, kLogRec + 8 * r)).rdata;
+      const uint32_t word3 = run.probe(k, apb_transfer(false, kLogRec + 8 * r + 3)).rdata;
       const bool covered = count > r;
       check(count == r || count == r + 1, "record %u, read at %llu: LOG_COUNT %u", r, at, count);
       check(total == count, "record %u, read at %llu: LOG_TOTAL %u, LOG_COUNT %u", r, at, total, count);
@@ -1273,7 +1219,7 @@ void test_resume_meets_log_read() {
     stop();
     if (n == 0) expect_write_refused(*h, Master::kApb, kCtrl, kStart, "(START while stopped)");
     trace->watch(3, h->cycle());
-    const ApbBfm::Transfer resume = apb.now(*h, transfer(true, kCtrl, kResume));
+    const ApbBfm::Transfer resume = apb.now(*h, apb_transfer(true, kCtrl, kResume));
     h->clock(40);
     check(!resume.slverr && trace->first_access != 0, "APB RESUME refused or no access after it");
     const int64_t lag = diff(trace->first_access, resume.end_cycle);
@@ -1300,7 +1246,7 @@ void test_resume_meets_log_read() {
     h->tap().unpark();
     const uint64_t launched = h->cycle();
     size_t index = SIZE_MAX;
-    if (aim >= 0) index = apb.post_at(*h, launched + static_cast<uint64_t>(aim), transfer(false, kLogRec));
+    if (aim >= 0) index = apb.post_at(*h, launched + static_cast<uint64_t>(aim), apb_transfer(false, kLogRec));
     h->apb().wait_idle();
     m.tap_ok = TapBfm::decode(poll_response(*h)).ok();
     m.tap_end = diff(trace->first_access, launched) - resume_lag;
@@ -1377,14 +1323,7 @@ void test_chain_meets_shift() {
     arm(*h, case_bound(20000));
     write_ok(*h, Master::kApb, kChainInst, inst);
     for (uint32_t w = 0; w < 3; ++w) write_ok(*h, Master::kApb, kChainWord + w, stale[w]);
-    ApbBfm::Transfer shift;
-    ApbBfm::Transfer t;
-    if (offset == 3) {
-      std::tie(shift, t) = apb.pair(*h, transfer(true, kChainCtrl, kChainShift), item);
-    } else {
-      shift = apb.now(*h, transfer(true, kChainCtrl, kChainShift));
-      t = apb.at(*h, shift.end_cycle + offset, item);
-    }
+    const auto [shift, t] = apb.after(*h, apb_transfer(true, kChainCtrl, kChainShift), offset, item);
     check(!shift.slverr, "SHIFT refused");
     check(t.end_cycle == shift.end_cycle + offset && t.waits == apb.waits, "request at %llu off its edge",
           static_cast<unsigned long long>(offset));
@@ -1400,7 +1339,7 @@ void test_chain_meets_shift() {
   for (uint64_t k = length; k <= length + 12; ++k) offsets.push_back(k);
   uint64_t idle_from = 0;
   for (const uint64_t k : offsets) {
-    const uint32_t status = probe(k, transfer(false, kChainStatus)).rdata;
+    const uint32_t status = probe(k, apb_transfer(false, kChainStatus)).rdata;
     const bool busy = status & kChainBusy;
     if (!busy && idle_from == 0) idle_from = k;
     check(busy == (idle_from == 0), "CHAIN_STATUS 0x%x at %llu, busy after reading idle", status,
@@ -1416,7 +1355,7 @@ void test_chain_meets_shift() {
   uint64_t turned[3] = {0, 0, 0};
   for (uint64_t k = expected - 5; k <= expected + 5; ++k) {
     for (uint32_t w = 0; w < 3; ++w) {
-      const uint32_t value = probe(k, transfer(false, kChainWord + w)).rdata;
+      const uint32_t value = probe(k, apb_transfer(false, kChainWord + w)).rdata;
       check(value == stale[w] || value == fresh[w], "CHAIN_WORD%u read 0x%08x at %llu, neither old nor new", w, value,
             static_cast<unsigned long long>(k));
       if (value == fresh[w] && turned[w] == 0) turned[w] = k;
@@ -1433,23 +1372,23 @@ void test_chain_meets_shift() {
   for (uint64_t k = idle_from - 3; k <= idle_from + 2; ++k) {
     const unsigned long long at = k;
     const bool busy = k < idle_from;
-    const ApbBfm::Transfer inst_write = probe(k, transfer(true, kChainInst, inst));
+    const ApbBfm::Transfer inst_write = probe(k, apb_transfer(true, kChainInst, inst));
     const uint32_t status = read_ok(*h, Master::kApb, kChainStatus);
     check(inst_write.slverr == busy && ((status & kChainWindow) != 0) == busy,
           "CHAIN_INST write at %llu: slverr %d, CHAIN_STATUS 0x%x, busy read %d", at, inst_write.slverr, status, busy);
 
-    const ApbBfm::Transfer word_write = probe(k, transfer(true, kChainWord + 1, 0x55AA55AAu));
+    const ApbBfm::Transfer word_write = probe(k, apb_transfer(true, kChainWord + 1, 0x55AA55AAu));
     const uint32_t word1 = read_ok(*h, Master::kApb, kChainWord + 1);
     check(word_write.slverr == busy && word1 == (busy ? fresh[1] : 0x55AA55AAu),
           "CHAIN_WORD1 write at %llu: slverr %d, CHAIN_WORD1 0x%08x, busy read %d", at, word_write.slverr, word1, busy);
 
-    const ApbBfm::Transfer again = probe(k, transfer(true, kChainCtrl, kChainShift));
+    const ApbBfm::Transfer again = probe(k, apb_transfer(true, kChainCtrl, kChainShift));
     check(again.slverr == busy, "SHIFT at %llu %s, busy read %d", at, again.slverr ? "refused" : "accepted", busy);
 
-    const ApbBfm::Transfer start = probe(k, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer start = probe(k, apb_transfer(true, kCtrl, kStart));
     check(start.slverr == busy, "START at %llu %s, busy read %d", at, start.slverr ? "refused" : "accepted", busy);
 
-    const ApbBfm::Transfer read = probe(k, transfer(true, kFuseCmd, kCmdRead));
+    const ApbBfm::Transfer read = probe(k, apb_transfer(true, kFuseCmd, kCmdRead));
     check(read.slverr == busy, "fuse READ at %llu %s, busy read %d", at, read.slverr ? "refused" : "accepted", busy);
   }
 }
@@ -1470,14 +1409,7 @@ void test_start_meets_fuse_end() {
   auto probe = [&](uint64_t offset, const ApbBfm::Transfer& item) {
     arm(*h, case_bound(20000));
     write_ok(*h, Master::kApb, kIrqStatus, 0xF);
-    ApbBfm::Transfer read;
-    ApbBfm::Transfer t;
-    if (offset == 3) {
-      std::tie(read, t) = apb.pair(*h, transfer(true, kFuseCmd, kCmdRead), item);
-    } else {
-      read = apb.now(*h, transfer(true, kFuseCmd, kCmdRead));
-      t = apb.at(*h, read.end_cycle + offset, item);
-    }
+    const auto [read, t] = apb.after(*h, apb_transfer(true, kFuseCmd, kCmdRead), offset, item);
     check(!read.slverr, "fuse READ refused");
     check(t.end_cycle == read.end_cycle + offset && t.waits == apb.waits, "request at %llu off its edge",
           static_cast<unsigned long long>(offset));
@@ -1489,8 +1421,8 @@ void test_start_meets_fuse_end() {
 
   uint64_t idle_from = 0;
   for (uint64_t k = 3; k <= 24; ++k) {
-    const uint32_t status = probe(k, transfer(false, kFuseStatus)).rdata;
-    const uint32_t irq = probe(k, transfer(false, kIrqStatus)).rdata;
+    const uint32_t status = probe(k, apb_transfer(false, kFuseStatus)).rdata;
+    const uint32_t irq = probe(k, apb_transfer(false, kIrqStatus)).rdata;
     const bool fuse_busy = status & kFsBusy;
     if (!fuse_busy && idle_from == 0) idle_from = k;
     check(fuse_busy == (idle_from == 0), "FUSE_STATUS 0x%x at %llu, busy after reading idle", status,
@@ -1504,13 +1436,13 @@ void test_start_meets_fuse_end() {
   for (uint64_t k = std::max<uint64_t>(3, idle_from - 3); k <= idle_from + 2; ++k) {
     const unsigned long long at = k;
     const bool fuse_busy = k < idle_from;
-    const ApbBfm::Transfer start = probe(k, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer start = probe(k, apb_transfer(true, kCtrl, kStart));
     check(start.slverr == fuse_busy, "START at %llu %s, FUSE_STATUS.busy read %d", at,
           start.slverr ? "refused" : "accepted", fuse_busy);
-    const ApbBfm::Transfer shift = probe(k, transfer(true, kChainCtrl, kChainShift));
+    const ApbBfm::Transfer shift = probe(k, apb_transfer(true, kChainCtrl, kChainShift));
     check(shift.slverr == fuse_busy, "SHIFT at %llu %s, FUSE_STATUS.busy read %d", at,
           shift.slverr ? "refused" : "accepted", fuse_busy);
-    const ApbBfm::Transfer read = probe(k, transfer(true, kFuseCmd, kCmdRead));
+    const ApbBfm::Transfer read = probe(k, apb_transfer(true, kFuseCmd, kCmdRead));
     check(read.slverr == fuse_busy, "second READ at %llu %s, FUSE_STATUS.busy read %d", at,
           read.slverr ? "refused" : "accepted", fuse_busy);
   }
@@ -1540,19 +1472,19 @@ void test_capture_meets_analysis() {
   // done of this run
   arm(*h, case_bound(4 * run.bound()));
   const uint64_t s = run.start();
-  check(wait_end(*h, 4 * run.bound()), "run did not end");
+  check(wait_run_end(*h, 4 * run.bound()), "run did not end");
   const uint64_t done_at = PinTrace::after(run.trace->done_rises, s - run.apb.lead) - s;
   const uint64_t search = ra_shape_of(h->shape(4)).search_bound();
 
   // Coarse then fine reads of RA_STATUS
   uint64_t valid_from = 0;
   for (uint64_t k = done_at; k <= done_at + search + 16 && valid_from == 0; k += 6) {
-    if (run.probe(k, transfer(false, kRaStatus)).rdata & kRaValid) valid_from = k;
+    if (run.probe(k, apb_transfer(false, kRaStatus)).rdata & kRaValid) valid_from = k;
   }
   check(valid_from != 0, "RA_STATUS.valid not read within %llu cycles of done", static_cast<unsigned long long>(search));
   if (valid_from == 0) return;
   for (uint64_t k = valid_from - 5; k < valid_from; ++k) {
-    if (run.probe(k, transfer(false, kRaStatus)).rdata & kRaValid) {
+    if (run.probe(k, apb_transfer(false, kRaStatus)).rdata & kRaValid) {
       valid_from = k;
       break;
     }
@@ -1564,17 +1496,17 @@ void test_capture_meets_analysis() {
   for (uint64_t k = valid_from - 4; k <= valid_from + 2; ++k) {
     const unsigned long long at = k;
     const bool valid = k >= valid_from;
-    const uint32_t check_valid = run.probe(k, transfer(false, kRaStatus)).rdata & kRaValid;
+    const uint32_t check_valid = run.probe(k, apb_transfer(false, kRaStatus)).rdata & kRaValid;
     check((check_valid != 0) == valid, "RA_STATUS.valid %u at %llu in a second run", check_valid, at);
 
-    const uint32_t verdict = verdict_of(run.probe(k, transfer(false, kRaVerdictLo)).rdata, 4);
+    const uint32_t verdict = verdict_of(run.probe(k, apb_transfer(false, kRaVerdictLo)).rdata, 4);
     check(verdict == kNotRun || verdict == static_cast<uint32_t>(a.verdict), "verdict %u at %llu", verdict, at);
     check(!valid || verdict == static_cast<uint32_t>(a.verdict), "verdict %u at %llu with RA_STATUS.valid read 1",
           verdict, at);
     check(!verdict_seen || verdict != kNotRun, "verdict \"not run\" again at %llu", at);
     verdict_seen |= verdict != kNotRun;
 
-    const ApbBfm::Transfer capture = run.probe(k, transfer(true, kChainCtrl, kCapture));
+    const ApbBfm::Transfer capture = run.probe(k, apb_transfer(true, kChainCtrl, kCapture));
     check(!capture.slverr, "CAPTURE at %llu refused", at);
     wait_chain_idle(*h);
     const RepairWord word = chain_shift(*h, 4);
@@ -1583,7 +1515,7 @@ void test_capture_meets_analysis() {
 
     if (k <= valid_from + 1) {
       h->fuse().clear();
-      const ApbBfm::Transfer program = run.probe(k, transfer(true, kFuseCmd, kCmdProgram));
+      const ApbBfm::Transfer program = run.probe(k, apb_transfer(true, kFuseCmd, kCmdProgram));
       check(program.slverr == !valid, "PROGRAM at %llu %s, RA_STATUS.valid read %d", at,
             program.slverr ? "refused" : "accepted", valid);
       wait_fuse_idle(*h);
@@ -1634,7 +1566,7 @@ void test_retest_step_after_done() {
   auto start = [&] {
     arm(*h, case_bound(bound));
     restore();
-    const ApbBfm::Transfer t = apb.now(*h, transfer(true, kCtrl, kStart));
+    const ApbBfm::Transfer t = apb.now(*h, apb_transfer(true, kCtrl, kStart));
     check(!t.slverr, "START refused");
     return t.end_cycle;
   };
@@ -1642,7 +1574,7 @@ void test_retest_step_after_done() {
   // Reference: the repair is applied at this edge from the START
   const size_t changes = trace->repair_changes.size();
   const uint64_t s = start();
-  check(wait_end(*h, bound), "reference run did not end");
+  check(wait_run_end(*h, bound), "reference run did not end");
   check(trace->repair_changes.size() == changes + 1, "reference run changed o_mem_repair %zu times",
         trace->repair_changes.size() - changes);
   const uint64_t update_at = trace->repair_changes.size() > changes ? trace->repair_changes[changes] - s : 0;
@@ -1655,8 +1587,8 @@ void test_retest_step_after_done() {
   for (uint64_t j = update_at - 8; j <= update_at + 1; ++j) {
     const uint64_t s_abort = start();
     const size_t before = trace->repair_changes.size();
-    apb.at(*h, s_abort + j, transfer(true, kCtrl, kAbort));
-    check(wait_end(*h, bound), "run aborted at %llu did not end", static_cast<unsigned long long>(j));
+    apb.at(*h, s_abort + j, apb_transfer(true, kCtrl, kAbort));
+    check(wait_run_end(*h, bound), "run aborted at %llu did not end", static_cast<unsigned long long>(j));
     wait_chain_idle(*h);
     const bool applied = trace->repair_changes.size() > before;
     const bool captured = read_ok(*h, Master::kApb, kChainStatus) & kChainCaptured;
@@ -1673,13 +1605,13 @@ void test_retest_step_after_done() {
     const uint64_t s_run = start();
     ApbBfm::Transfer t;
     if (k == 3) {
-      t = apb.pair_at(*h, s_run + j, transfer(true, kCtrl, kAbort), item).second;
+      t = apb.pair_at(*h, s_run + j, apb_transfer(true, kCtrl, kAbort), item).second;
     } else {
-      const uint64_t abort = apb.at(*h, s_run + j, transfer(true, kCtrl, kAbort)).end_cycle;
+      const uint64_t abort = apb.at(*h, s_run + j, apb_transfer(true, kCtrl, kAbort)).end_cycle;
       t = apb.at(*h, abort + k, item);
     }
     check(t.waits == apb.waits, "request %llu edges after the ABORT off its edge", static_cast<unsigned long long>(k));
-    wait_end(*h, bound);
+    wait_run_end(*h, bound);
     abort_run(*h);
     wait_chain_idle(*h);
     wait_fuse_idle(*h);
@@ -1691,10 +1623,10 @@ void test_retest_step_after_done() {
     for (uint64_t k = 3; k <= 8; ++k) {
       const unsigned long long at = j;
       const unsigned long long after = k;
-      const bool run_busy = aborted_with(j, k, transfer(false, kStatus)).rdata & kStBusy;
-      const bool chain_busy = aborted_with(j, k, transfer(false, kChainStatus)).rdata & kChainBusy;
-      const ApbBfm::Transfer start_request = aborted_with(j, k, transfer(true, kCtrl, kStart));
-      const ApbBfm::Transfer fuse_request = aborted_with(j, k, transfer(true, kFuseCmd, kCmdRead));
+      const bool run_busy = aborted_with(j, k, apb_transfer(false, kStatus)).rdata & kStBusy;
+      const bool chain_busy = aborted_with(j, k, apb_transfer(false, kChainStatus)).rdata & kChainBusy;
+      const ApbBfm::Transfer start_request = aborted_with(j, k, apb_transfer(true, kCtrl, kStart));
+      const ApbBfm::Transfer fuse_request = aborted_with(j, k, apb_transfer(true, kFuseCmd, kCmdRead));
       check(start_request.slverr == (run_busy || chain_busy),
             "ABORT at %llu, START %llu edges later %s, STATUS.busy %d CHAIN_STATUS.busy %d", at, after,
             start_request.slverr ? "refused" : "accepted", run_busy, chain_busy);
@@ -1764,7 +1696,7 @@ void test_writes_while_busy() {
   expect_write_refused(*h, Master::kApb, kFuseCmd, kCmdRead, "(READ while busy)");
 
   // Live counters: RUN_CYCLES moves by exactly the edges between two reads
-  const auto [first, second] = apb.pair(*h, transfer(false, kRunCycles), transfer(false, kRunCycles));
+  const auto [first, second] = apb.pair(*h, apb_transfer(false, kRunCycles), apb_transfer(false, kRunCycles));
   check(second.rdata - first.rdata == second.end_cycle - first.end_cycle,
         "RUN_CYCLES read %u then %u, %lld edges apart", first.rdata, second.rdata,
         diff(second.end_cycle, first.end_cycle));
@@ -1780,7 +1712,7 @@ void test_writes_while_busy() {
     last_count = count;
     h->clock(50);
   }
-  check(wait_end(*h, 4 * run_bound(want)), "run did not end");
+  check(wait_run_end(*h, 4 * run_bound(want)), "run did not end");
   const RunResult result = h->collect();
   check(result.run_cycles == clean.run_cycles && (result.status & kStRunBits) == (clean.status & kStRunBits) &&
             result.steps == clean.steps,

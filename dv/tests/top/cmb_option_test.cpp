@@ -44,15 +44,6 @@ const std::vector<Range> kUnmapped[4] = {
     {},
 };
 
-// PIN ACCESS
-template <std::size_t W>
-bool wide_equal(const VlWide<W>& a, const VlWide<W>& b) {
-  for (std::size_t k = 0; k < W; ++k) {
-    if (a[k] != b[k]) return false;
-  }
-  return true;
-}
-
 // PORT WATCH
 // Counts, after every i_clk edge, the cycles in which an absent option's outputs
 // leave the values of the option table.

@@ -190,6 +190,19 @@ class Bench {
   // Polls CHAIN_STATUS over APB until busy falls, returns the cycle of the first idle read
   uint64_t wait_chain_idle(uint64_t limit = 20000) { return poll_chain_idle(*h, limit); }
 
+  // One CHAIN_CTRL command over APB, waited out
+  void chain(uint32_t command) {
+    wr(kChainCtrl, command);
+    wait_chain_idle();
+  }
+
+  void replace(uint32_t inst, const RepairWord& word) {
+    wr(kChainInst, inst);
+    const std::array<uint32_t, 3> words = words_of(word);
+    for (uint32_t w = 0; w < 3; ++w) wr(kChainWord + w, words[w]);
+    chain(kChainReplace);
+  }
+
   std::vector<MemModel> snapshot() { return cmb::test::snapshot(*h); }
 
   void clear_faults() {
@@ -265,6 +278,9 @@ class Bench {
   bool done_last_ = false;
 };
 
+// Every instance but the last, the deepest of the default build, to keep the runs short
+uint32_t quick_sel(Harness& h) { return h.all_inst_mask() & ~(1u << (h.num_inst() - 1)); }
+
 // PASS RUNS
 struct PassRun {
   bool refused = false;
@@ -297,7 +313,7 @@ PassRun run_pass(Bench& bench, uint32_t mode, uint32_t sel, uint64_t limit, int 
   run.refused = run.start_cycle == 0;
   if (run.refused) return run;
   h.clock(2);
-  run.timeout = !h.run_until([&h] { return h.done() && !h.busy(); }, limit);
+  run.timeout = !wait_run_end(h, limit);
   if (run.timeout) return run;
   run.done_cycle = h.cycle();
   check(bench.done_rises - rises == 1, "o_done rose %llu times in one run",
@@ -596,7 +612,7 @@ void test_start_during_search() {
   Harness& h = *bench.h;
   Random random(131);
   const int n = h.num_inst();
-  const uint32_t sel = h.all_inst_mask() & ~(1u << (n - 1));  // instance 7 (8192 words) left out for time
+  const uint32_t sel = quick_sel(h);
 
   // Scattered cells fill the stores of the instances with four spare rows and two columns
   FaultMap first;
@@ -607,7 +623,7 @@ void test_start_during_search() {
   bench.wr(kMode, kModeMarchCm);
   check(bench.apb_write_at(kCtrl, kStart) != 0, "first START refused");
   h.clock(2);
-  check(h.run_until([&h] { return h.done() && !h.busy(); }, 300000), "first run timed out");
+  check(wait_run_end(h, 300000), "first run timed out");
 
   // A new map and its prediction, in zero simulated time
   bench.clear_faults();
@@ -624,7 +640,7 @@ void test_start_during_search() {
   if (!accepted) return;
   h.clock(2);
   check(!(bench.rd(kRaStatus) & kRaValid), "RA_STATUS.valid set after START");
-  check(h.run_until([&h] { return h.done() && !h.busy(); }, 300000), "second run timed out");
+  check(wait_run_end(h, 300000), "second run timed out");
   for (int k = 0; k < 200 && !(bench.rd(kRaStatus) & kRaValid); ++k) h.clock(4);
   const RaReadout ra = read_ra(bench, Master::kApb);
   check(ra.ra_status == kRaValid, "RA_STATUS 0x%x after the second run", ra.ra_status);
@@ -752,13 +768,11 @@ void test_chain_commands() {
       bench.rd(kChainWord + 2)};
   for (uint32_t inst : {static_cast<uint32_t>(n), 31u}) {
     bench.wr(kChainInst, inst);
-    bench.wr(kChainCtrl, kChainShift);
-    bench.wait_chain_idle();
+    bench.chain(kChainShift);
     check(!(bench.rd(kChainStatus) & kChainWindow), "window bit set after SHIFT of instance %u", inst);
     for (uint32_t w = 0; w < 3; ++w)
       check(bench.rd(kChainWord + w) == before[w], "window word %u changed by SHIFT of instance %u", w, inst);
-    bench.wr(kChainCtrl, kChainReplace);
-    bench.wait_chain_idle();
+    bench.chain(kChainReplace);
   }
 
   // REPLACE one segment with a legal word, the window stays as written
@@ -790,13 +804,9 @@ void test_chain_commands() {
 
   // CAPTURE clears the window bit
   check(bench.rd(kChainStatus) & kChainWindow, "window bit clear after SHIFT");
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   check(bench.rd(kChainStatus) == (kChainCaptured | kChainValid), "CAPTURE left the window bit set");
-  bench.wr(kChainInst, static_cast<uint32_t>(target));
-  for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
-  bench.wr(kChainCtrl, kChainReplace);
-  bench.wait_chain_idle();
+  bench.replace(static_cast<uint32_t>(target), replacement);
 
   // UPDATE applies every segment in one cycle
   bench.update(segments, "UPDATE after REPLACE");
@@ -822,7 +832,7 @@ void test_chain_commands() {
       bench.rd(kChainStatus));
   check(h.busy(), "run ended before the window writes were checked");
   bench.wr(kCtrl, kAbort);
-  h.run_until([&h] { return h.done() && !h.busy(); }, 200000);
+  wait_run_end(h, 200000);
   check(bench.changes.size() == changes_run, "o_mem_repair changed during the run");
   bench.check_applied("after the run");
   if (!bench.update_offsets.empty()) {
@@ -838,21 +848,15 @@ void test_chain_core_reset() {
   Random random(202);
   const int n = h.num_inst();
   Analyzed a = analyze_map(bench, random);
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   bench.update(a.p.captured, "first UPDATE");
 
   // CAPTURE again and REPLACE one segment, so the segments differ from the applied words
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   const int target = n - 1;
   RepairWord replacement = random_word(h.shape(target), random);
   replacement.rows[0] = {true, 2};
-  const auto replacement_words = words_of(replacement);
-  bench.wr(kChainInst, static_cast<uint32_t>(target));
-  for (uint32_t w = 0; w < 3; ++w) bench.wr(kChainWord + w, replacement_words[w]);
-  bench.wr(kChainCtrl, kChainReplace);
-  bench.wait_chain_idle();
+  bench.replace(static_cast<uint32_t>(target), replacement);
   bench.wr(kChainInst, 2);
 
   const size_t changes = bench.changes.size();
@@ -898,8 +902,7 @@ void test_chain_tap_reset() {
   Random random(203);
   const int n = h.num_inst();
   Analyzed a = analyze_map(bench, random);
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
 
   // SHIFT started over APB, i_trst_n pulsed while it runs
   bench.wr(kChainInst, 1);
@@ -960,8 +963,7 @@ void test_chain_fuse_busy() {
   Harness& h = *bench.h;
   Random random(204);
   Analyzed a = analyze_map(bench, random);
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   bench.update(a.p.captured, "UPDATE before i_por_n");
 
   h.set_por_n(false);
@@ -1100,7 +1102,7 @@ void test_retest_faulty_spare() {
   Harness& h = *bench.h;
   Random random(301);
   const int n = h.num_inst();
-  const uint32_t sel = h.all_inst_mask() & ~(1u << (n - 1));  // instance 7 (8192 words) left out for time
+  const uint32_t sel = quick_sel(h);
 
   // One row line on instances with spare rows, one column line on those with columns only
   FaultMap map;
@@ -1178,7 +1180,7 @@ void test_garbage() {
   Harness& h = *bench.h;
   Random random(302);
   const int n = h.num_inst();
-  const uint32_t sel = h.all_inst_mask() & ~(1u << (n - 1));  // instance 7 (8192 words) left out for time
+  const uint32_t sel = quick_sel(h);
   // Instance 1 gets a repair first, so its unrepairable word is a nonzero seed
   FaultMap map;
   map.faults.resize(n);
@@ -1188,8 +1190,7 @@ void test_garbage() {
   const PassPrediction first = predict_pass(h, copies, kModeMarchCm, sel, bench.applied);
   const PassRun run = run_pass(bench, kModeMarchCm, sel, 300000);
   check(!run.refused && !run.timeout, "first pass failed");
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   bench.update(first.captured, "UPDATE before the garbage pass");
 
   for (int i : {1, 3, 4}) h.mem(i).add_fault("GARBAGE");
@@ -1290,8 +1291,7 @@ void test_resets() {
   for (int i = 0; i < n; ++i)
     check(p.verdict[i] == RaVerdict::kRepairable, "inst %d: model verdict %s", i,
         ra_verdict_name(p.verdict[i]));
-  bench.wr(kChainCtrl, kCapture);
-  bench.wait_chain_idle();
+  bench.chain(kCapture);
   bench.update(ra.word, "UPDATE of the reset map");
 
   // Scoreboard traffic on the repaired row of every instance

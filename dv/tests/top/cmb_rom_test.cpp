@@ -19,13 +19,6 @@ using namespace cmb::test;
 
 namespace {
 
-// REGISTERS
-constexpr uint32_t kRomSel = 0x0E2;
-constexpr uint32_t kRomSig = 0x0E8;
-constexpr uint32_t kRomExp = 0x0EC;
-
-constexpr uint32_t kStRunBits = 0x00000F7F;  // ready to err_code
-
 constexpr uint32_t kPolyReset = 0x04C11DB7;
 constexpr uint32_t kMaxRom = 4;
 constexpr int kPortDataW = 144;

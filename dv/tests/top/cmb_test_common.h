@@ -70,9 +70,13 @@ constexpr uint32_t kFuseStatus = 0x0C1;
 constexpr uint32_t kFuseRetry = 0x0C2;
 constexpr uint32_t kFuseSense = 0x0C3;
 constexpr uint32_t kFusePulse = 0x0C4;
+constexpr uint32_t kFuseAddr = 0x0C5;
+constexpr uint32_t kFuseRdata = 0x0C6;
+constexpr uint32_t kFuseRcheck = 0x0C7;
 constexpr uint32_t kFuseImage = 0x0C8;
 constexpr uint32_t kRomStatus = 0x0E0;
 constexpr uint32_t kMisrPoly = 0x0E1;
+constexpr uint32_t kRomSel = 0x0E2;
 constexpr uint32_t kRomSig = 0x0E8;
 constexpr uint32_t kRomExp = 0x0EC;
 constexpr uint32_t kRepairWord = 0x200;  // unmapped, repair words are read through the chain
@@ -107,8 +111,21 @@ constexpr uint32_t kIrqFuse = 1u << 3;
 // RA_STATUS, CHAIN_CTRL and FUSE_STATUS fields
 constexpr uint32_t kRaValid = 1u << 0;
 constexpr uint32_t kRaRetest = 1u << 2;
+constexpr uint32_t kAllNotRun = 0xFFFFFFFFu;  // a verdict register with every field "not run"
 constexpr uint32_t kCapture = 1u << 0;
 constexpr uint32_t kFsBusy = 1u << 0;
+constexpr uint32_t kFsPending = 1u << 1;
+constexpr uint32_t kFsBlank = 1u << 2;
+constexpr uint32_t kFsCorrupt = 1u << 3;
+constexpr uint32_t kFsInterrupted = 1u << 4;
+constexpr uint32_t kFsApplied = 1u << 5;
+constexpr uint32_t kFsVoid = 1u << 6;
+
+// FUSE_CMD commands
+constexpr uint32_t kCmdLoad = 1u << 0;
+constexpr uint32_t kCmdProgram = 1u << 1;
+constexpr uint32_t kCmdRecover = 1u << 2;
+constexpr uint32_t kCmdRead = 1u << 3;
 
 // Fuse timing registers at reset
 constexpr uint32_t kFuseSenseReset = 8;
@@ -131,6 +148,18 @@ const Op kR1{kRead, 1};
 const Op kSkip0{kReadNoCompare, 0};
 const Op kSkip1{kReadNoCompare, 1};
 const Op kIdleOp{kIdle, 0};
+
+// Writes 0 and reads it back once, upwards
+inline std::vector<uint64_t> write_read() {
+  return {element(false, false, kLinear, 0, {kW0}), element(false, false, kLinear, 0, {kR0}), end()};
+}
+
+inline uint64_t illegal_opcode() { return uint64_t(0x7) << 44; }
+
+// Stuck-at fault of one cell in the notation of the memory model
+inline std::string saf(uint32_t word, uint32_t bit, bool one = true) {
+  return std::string(one ? "<x/1> " : "<x/0> ") + std::to_string(word) + ":" + std::to_string(bit);
+}
 
 // CASE BOOKKEEPING
 struct Context {
@@ -462,6 +491,26 @@ inline void expect_read_refused(Harness& h, Master via, uint32_t addr) {
         master_name(via), response_text(result).c_str());
 }
 
+// APB transfer for the BFM queue, where a case times its own transfers
+inline ApbBfm::Transfer apb_transfer(bool write, uint32_t addr, uint32_t data = 0) {
+  ApbBfm::Transfer item;
+  item.write = write;
+  item.addr = addr;
+  item.wdata = data;
+  return item;
+}
+
+// REGACC response after at least 8 TCK in Run-Test/Idle, polled while pending
+inline uint64_t poll_response(Harness& h) {
+  h.tap().idle(8);
+  uint64_t response = h.tap().poll();
+  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
+    h.tap().idle(8);
+    response = h.tap().poll();
+  }
+  return response;
+}
+
 // Through the harness's selected master
 inline uint32_t read_ok(Harness& h, uint32_t addr) { return read_ok(h, h.master, addr); }
 inline void write_ok(Harness& h, uint32_t addr, uint32_t data) { write_ok(h, h.master, addr, data); }
@@ -721,6 +770,12 @@ inline std::string fault_list(Harness& h, int inst) {
   return text.empty() ? "none" : text;
 }
 
+inline uint32_t sum_of(const std::vector<uint32_t>& counts) {
+  uint32_t sum = 0;
+  for (const uint32_t count : counts) sum += count;
+  return sum;
+}
+
 // Completion, FAIL_COUNT and INST_FAIL of a run against the model
 inline void compare_fail_counts(Harness& h, const RunResult& seen, const RunOutcome& want,
                                 const char* label) {
@@ -733,6 +788,11 @@ inline void compare_fail_counts(Harness& h, const RunResult& seen, const RunOutc
   }
   check(seen.inst_fail == want.inst_fail, "%s: INST_FAIL 0x%02x model 0x%02x", label, seen.inst_fail,
         want.inst_fail);
+}
+
+// Done set and busy clear within the given cycles
+inline bool wait_run_end(Harness& h, uint64_t cycles) {
+  return h.run_until([&h] { return h.done() && !h.busy(); }, cycles);
 }
 
 // FUNCTIONAL PORTS
@@ -780,6 +840,14 @@ uint64_t pin(const VlWide<W>& signal, int lsb, int width) {
     value |= uint64_t((signal[bit / 32] >> (bit % 32)) & 1u) << b;
   }
   return value;
+}
+
+template <std::size_t W>
+bool wide_equal(const VlWide<W>& a, const VlWide<W>& b) {
+  for (std::size_t k = 0; k < W; ++k) {
+    if (a[k] != b[k]) return false;
+  }
+  return true;
 }
 
 template <typename T>

@@ -406,17 +406,6 @@ ApbBfm::Transfer apb_write_at_release(Harness& h, ResetPin reset, uint32_t data)
   return h.apb().results()[index];
 }
 
-// REGACC response after at least 8 TCK in Run-Test/Idle, polled while pending
-uint64_t poll_response(Harness& h) {
-  h.tap().idle(8);
-  uint64_t response = h.tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h.tap().idle(8);
-    response = h.tap().poll();
-  }
-  return response;
-}
-
 // TAP write of IRQ_EN shifted during a reset of 10 cycles and parked in Pause-DR,
 // with its Update-DR in the first TCK cycle after the reset ends
 uint64_t tap_write_at_release(Harness& h, ResetPin reset, uint32_t data) {

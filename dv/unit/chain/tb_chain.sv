@@ -202,6 +202,11 @@ module tb_chain;
     check(chain_valid == model_valid, $sformatf("%s: chain valid %0b", what, chain_valid));
   endtask
 
+  function automatic void clear_model();
+    for (int i = 0; i < N; i++) model_seg[i] = '0;
+    model_valid = 1'b0;
+  endfunction
+
   // COMMANDS
   // Each task drives its input for one cycle from a falling edge and returns
   // the number of cycles that busy stays high after the accepting edge.
@@ -209,13 +214,25 @@ module tb_chain;
   int answer_cycles;
   int update_latency;
 
-  task automatic wait_idle();
+  task automatic count_busy();
     busy_cycles = 0;
-    @(negedge clk);
     while (busy) begin
       busy_cycles++;
       @(negedge clk);
     end
+  endtask
+
+  task automatic wait_idle();
+    @(negedge clk);
+    count_busy();
+  endtask
+
+  // One-cycle strobe from a falling edge
+  task automatic strobe(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
   endtask
 
   task automatic do_capture(input bit with_analysis);
@@ -225,11 +242,7 @@ module tb_chain;
     @(negedge clk);
     capture      = 1'b0;
     use_analysis = 1'b0;
-    busy_cycles  = 0;
-    while (busy) begin
-      busy_cycles++;
-      @(negedge clk);
-    end
+    count_busy();
   endtask
 
   task automatic do_update();
@@ -272,13 +285,9 @@ module tb_chain;
     shift   = !with_replace;
     replace = with_replace;
     @(negedge clk);
-    shift = 1'b0;
+    shift   = 1'b0;
     replace = 1'b0;
-    busy_cycles = 0;
-    while (busy) begin
-      busy_cycles++;
-      @(negedge clk);
-    end
+    count_busy();
   endtask
 
   // Fuse controller side. The wait counts the cycles from a go or close up to
@@ -289,34 +298,10 @@ module tb_chain;
     repeat (CHAIN_LAT) @(negedge clk);
   endtask
 
-  task automatic fuse_pulse_clear();
-    @(negedge clk);
-    fuse_clear = 1'b1;
-    @(negedge clk);
-    fuse_clear = 1'b0;
+  task automatic fuse_clear_chain();
+    strobe(fuse_clear);
     fuse_settle();
-  endtask
-
-  task automatic fuse_pulse_update();
-    @(negedge clk);
-    fuse_update = 1'b1;
-    @(negedge clk);
-    fuse_update = 1'b0;
-    fuse_settle();
-  endtask
-
-  task automatic fuse_pulse_capture();
-    @(negedge clk);
-    fuse_capture = 1'b1;
-    @(negedge clk);
-    fuse_capture = 1'b0;
-  endtask
-
-  task automatic fuse_do_open();
-    @(negedge clk);
-    fuse_open = 1'b1;
-    @(negedge clk);
-    fuse_open = 1'b0;
+    clear_model();
   endtask
 
   task automatic fuse_do_go(input int unsigned target, input repair_word_t word, input bit subst);
@@ -433,6 +418,20 @@ module tb_chain;
     check_chain($sformatf("after REPLACE of %0d", inst));
   endtask
 
+  // Close of a fuse rotation, its wait against the bound, and the chain after it
+  task automatic close_rotation(input string kind, input int records, input int waited,
+                                inout int max_wait);
+    int wait_total = waited;
+    fuse_do_close();
+    check(fuse_closed, "no answer to the close");
+    wait_total += answer_cycles;
+    check(wait_total <= ROTATION_BOUND, $sformatf(
+          "%s rotation of %0d records waited %0d cycles", kind, records, wait_total));
+    if (wait_total > max_wait) max_wait = wait_total;
+    wait_idle();
+    check_chain($sformatf("after a %s rotation of %0d records", kind, records));
+  endtask
+
   // One fuse segment streamed into the chain
   task automatic load_case(input bit clear_first);
     int unsigned  targets    [$];
@@ -440,12 +439,10 @@ module tb_chain;
     repair_word_t word;
     random_targets(targets);
     if (clear_first) begin
-      fuse_pulse_clear();
-      for (int i = 0; i < N; i++) model_seg[i] = '0;
-      model_valid = 1'b0;
+      fuse_clear_chain();
       check(!captured, "captured kept over a fuse clear");
     end
-    fuse_do_open();
+    strobe(fuse_open);
     wait_total = 0;
     foreach (targets[t]) begin
       word = random_word();
@@ -455,26 +452,19 @@ module tb_chain;
       model_seg[targets[t]] = spares_only(word, targets[t]);
       repeat (next_word() % 3) @(negedge clk);
     end
-    fuse_do_close();
-    check(fuse_closed, "no answer to the close");
-    wait_total += answer_cycles;
-    check(wait_total <= ROTATION_BOUND, $sformatf(
-          "load rotation of %0d records waited %0d cycles", targets.size(), wait_total));
-    if (wait_total > max_load_wait) max_load_wait = wait_total;
-    wait_idle();
-    check_chain($sformatf("after a load rotation of %0d records", targets.size()));
+    close_rotation("load", targets.size(), wait_total, max_load_wait);
   endtask
 
   task automatic program_case();
     int unsigned targets    [$];
     int          wait_total;
     random_analysis();
-    fuse_pulse_capture();
+    strobe(fuse_capture);
     for (int i = 0; i < N; i++)
       model_seg[i] = spares_only(takes_merged(i) ? ra_word[i] : applied[i], i);
     model_valid = 1'b1;
     random_targets(targets);
-    fuse_do_open();
+    strobe(fuse_open);
     wait_total = 0;
     foreach (targets[t]) begin
       fuse_do_go(targets[t], random_word(), 1'b0);
@@ -488,22 +478,14 @@ module tb_chain;
       wait_total += answer_cycles;
       repeat (next_word() % 4) @(negedge clk);
     end
-    fuse_do_close();
-    check(fuse_closed, "no answer to the close");
-    wait_total += answer_cycles;
-    check(wait_total <= ROTATION_BOUND, $sformatf(
-          "program rotation of %0d records waited %0d cycles", targets.size(), wait_total));
-    if (wait_total > max_program_wait) max_program_wait = wait_total;
-    wait_idle();
-    check_chain($sformatf("after a program rotation of %0d records", targets.size()));
+    close_rotation("program", targets.size(), wait_total, max_program_wait);
   endtask
 
   initial begin
     repeat (3) @(negedge clk);
     por_n = 1'b1;
     rst_n = 1'b1;
-    for (int i = 0; i < N; i++) model_seg[i] = '0;
-    model_valid  = 1'b0;
+    clear_model();
     model_window = '0;
 
     begin_case($sformatf("chain of %0d bits on %0d instances idle after reset", CHAIN_LENGTH, N));
@@ -534,7 +516,8 @@ module tb_chain;
     begin_case("fuse load rotations, UPDATE at the end");
     load_case(1'b1);
     load_case(1'b0);
-    fuse_pulse_update();
+    strobe(fuse_update);
+    fuse_settle();
     model_valid = 1'b1;
     wait_idle();
     for (int i = 0; i < N; i++) check(applied[i] == model_seg[i], $sformatf("load applied %0d", i));
@@ -542,7 +525,7 @@ module tb_chain;
     end_case();
 
     begin_case("fuse rotation without records");
-    fuse_do_open();
+    strobe(fuse_open);
     fuse_do_close();
     check(fuse_closed, "no answer to the close");
     wait_idle();
@@ -550,10 +533,8 @@ module tb_chain;
     end_case();
 
     begin_case("fuse load of every instance in one rotation");
-    fuse_pulse_clear();
-    for (int i = 0; i < N; i++) model_seg[i] = '0;
-    model_valid = 1'b0;
-    fuse_do_open();
+    fuse_clear_chain();
+    strobe(fuse_open);
     for (int unsigned i = 0; i < N; i++) begin
       repair_word_t word = random_word();
       fuse_do_go(i, word, 1'b1);
@@ -578,9 +559,7 @@ module tb_chain;
         4: load_case(next_word() % 2 == 0);
         5: program_case();
         default: begin
-          fuse_pulse_clear();
-          for (int i = 0; i < N; i++) model_seg[i] = '0;
-          model_valid = 1'b0;
+          fuse_clear_chain();
           wait_idle();
           check_chain("after a fuse clear");
         end
@@ -592,16 +571,12 @@ module tb_chain;
     begin
       repair_word_t [N-1:0] kept;
       kept = applied;
-      @(negedge clk);
-      shift = 1'b1;
-      @(negedge clk);
-      shift = 1'b0;
+      strobe(shift);
       repeat (1 + next_word() % (CHAIN_LENGTH + 2)) @(negedge clk);
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       rst_n = 1'b1;
-      for (int i = 0; i < N; i++) model_seg[i] = '0;
-      model_valid = 1'b0;
+      clear_model();
       @(negedge clk);
       check(!busy && !rotating, "chain busy after reset");
       check(applied == kept, "applied repair changed by core reset");

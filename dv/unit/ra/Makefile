@@ -7,8 +7,8 @@ MAPS      ?= 2000
 SEED      ?= 1
 LOGS      ?= model warnings ra
 
-# Package and primitives from the file list, the analysis and its submodules by name
-RTL := $(addprefix $(ROOT)/,$(filter rtl/pkg/% rtl/prim/%,$(shell cat $(ROOT)/rtl/cmb_default.f))) \
+# Package, primitives from the unit list, the analysis and its submodules by name
+RTL := $(ROOT)/rtl/pkg/cmb_pkg.sv $(addprefix $(ROOT)/rtl/,$(filter prim/%,$(shell cat $(ROOT)/rtl/cmb_units.f))) \
        $(wildcard $(ROOT)/rtl/repair/cmb_ra*.sv)
 MODEL_SRC := $(ROOT)/dv/model/cmb_mem_model.cpp $(ROOT)/dv/model/cmb_ra_model.cpp
 MODEL_HDR := $(ROOT)/dv/model/cmb_mem_model.h $(ROOT)/dv/model/cmb_ra_model.h $(abspath cmb_ra_test_common.h)

@@ -600,6 +600,29 @@ module cmb_seq_tb;
     $display("%s %s", case_ok ? "PASS" : "FAIL", case_name);
   endtask
 
+  task automatic start_pulse();
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  // ABORT in every cycle from first to the end of a clean run of clean_cycles. The
+  // error code and the run length must not change. The aborted flag is expected before
+  // the last cycle only where sets_aborted is given.
+  task automatic abort_sweep(input int unsigned first, input int unsigned clean_cycles,
+                             input err_code_e err, input bit sets_aborted);
+    for (int unsigned at = first; at <= clean_cycles; at++) begin
+      abort_at = at;
+      do_run();
+      check(run_err == err && run_aborted == (sets_aborted && at != clean_cycles), $sformatf(
+            "abort at %0d: error %0d, aborted %0d", at, run_err, run_aborted));
+      check(run_cycles == clean_cycles, $sformatf(
+            "abort at %0d: %0d cycles, %0d without", at, run_cycles, clean_cycles));
+    end
+    abort_at = 0;
+  endtask
+
   // Removes the held cycles, checks the clear slot and compares element slots and gaps.
   task automatic check_stream(input bit full_run);
     slot_t s;
@@ -876,10 +899,7 @@ module cmb_seq_tb;
       mode = '0;
       mode.src = SRC_UCODE;
       step_budget = STEP_BUDGET_RESET;
-      @(negedge clk);
-      start = 1'b1;
-      @(negedge clk);
-      start = 1'b0;
+      start_pulse();
       seen = 0;
       counted = 1;
       for (int i = 0; i < 300; i++) begin
@@ -984,15 +1004,7 @@ module cmb_seq_tb;
       mode.src  = SRC_UCODE;
       do_run();
       clean_cycles = run_cycles;
-      for (int unsigned at = 1; at <= clean_cycles; at++) begin
-        abort_at = at;
-        do_run();
-        check(run_err == ERR_NO_INSTANCE && !run_aborted, $sformatf(
-              "abort at %0d: error %0d, aborted %0d", at, run_err, run_aborted));
-        check(run_cycles == clean_cycles, $sformatf(
-              "abort at %0d: %0d cycles, %0d without", at, run_cycles, clean_cycles));
-      end
-      abort_at  = 0;
+      abort_sweep(1, clean_cycles, ERR_NO_INSTANCE, 1'b0);
       sel_empty = 0;
     end
     end_case();
@@ -1011,15 +1023,7 @@ module cmb_seq_tb;
       do_run();
       clean_cycles = run_cycles;
       check(run_err == ERR_ILLEGAL_OPCODE && !run_aborted, "reference run");
-      for (int unsigned at = clean_cycles - DRAIN; at <= clean_cycles; at++) begin
-        abort_at = at;
-        do_run();
-        check(run_err == ERR_ILLEGAL_OPCODE && run_aborted == (at != clean_cycles), $sformatf(
-              "abort at %0d: error %0d, aborted %0d", at, run_err, run_aborted));
-        check(run_cycles == clean_cycles, $sformatf(
-              "abort at %0d: %0d cycles, %0d without", at, run_cycles, clean_cycles));
-      end
-      abort_at = 0;
+      abort_sweep(clean_cycles - DRAIN, clean_cycles, ERR_ILLEGAL_OPCODE, 1'b1);
     end
     end_case();
 
@@ -1231,10 +1235,7 @@ module cmb_seq_tb;
     compact(ref_stream);
     ref_cycles = run_cycles;
     begin_case("reset_in_pause_then_start");
-    @(negedge clk);
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_pulse();
     repeat (200) @(negedge clk);
     check(dut.pause_active_r, "pause not reached");
     rst_n = 1'b0;

@@ -1,0 +1,784 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <iterator>
+#include <memory>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "cmb_harness.h"
+#include "cmb_ra_model.h"
+#include "cmb_ref_model.h"
+#include "cmb_repair_common.h"
+#include "cmb_test_common.h"
+
+using namespace cmb;
+using namespace cmb::test;
+
+namespace {
+
+// PC REGISTER
+constexpr uint32_t kDepthShift = 8;
+constexpr uint32_t kPcFields = 0x73F;  // [5:0] program counter, [10:8] depth
+
+constexpr uint32_t pc_word(uint32_t entry, uint32_t depth) { return entry | (depth << kDepthShift); }
+constexpr uint32_t depth_of(uint32_t value) { return (value >> kDepthShift) & 7u; }
+
+// A PC read is placed kLead cycles into its pause, past the instructions ahead
+// of it, and counts as inside only with kMargin cycles to spare on both sides,
+// because the START and the serving cycle of a read are known to a cycle or two.
+constexpr uint32_t kLongPause = 2047;
+constexpr uint64_t kLead = 256;
+constexpr uint64_t kMargin = 4;
+constexpr uint64_t kTapSlots = 1536;  // element slots that leave room for a TAP read
+
+// One read of PC and the cycles in which it can have been served
+struct PcRead {
+  Master via = Master::kApb;
+  bool ok = false;
+  uint32_t value = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+PcRead read_pc(Harness& h, Master via) {
+  PcRead read;
+  read.via = via;
+  read.first = h.cycle();
+  const RegResult result = h.reg(via, false, kPc);
+  read.last = h.cycle();
+  read.ok = result.ok();
+  read.value = result.rdata;
+  return read;
+}
+
+// PC once a run has ended, over both masters
+void expect_pc(Harness& h, uint32_t want, const std::string& when) {
+  for (const Master via : {Master::kApb, Master::kTap}) {
+    const PcRead read = read_pc(h, via);
+    check(read.ok && read.value == want, "%s: PC via %s reads 0x%03x (ok %d), expected 0x%03x", when.c_str(),
+          master_name(via), read.value, read.ok, want);
+  }
+}
+
+// Whether a read lies in [low, high] with the margin, and its value, as one check
+void check_read(const PcRead& read, uint64_t low, uint64_t high, uint32_t want, const std::string& what) {
+  const bool inside = read.first >= low + kMargin && read.last + kMargin <= high;
+  check(inside, "%s via %s: served in cycles %llu to %llu, outside the sure cycles %llu to %llu", what.c_str(),
+        master_name(read.via), static_cast<unsigned long long>(read.first),
+        static_cast<unsigned long long>(read.last), static_cast<unsigned long long>(low),
+        static_cast<unsigned long long>(high));
+  check(read.ok && read.value == want, "%s via %s: PC 0x%03x (ok %d), expected 0x%03x", what.c_str(),
+        master_name(read.via), read.value, read.ok, want);
+}
+
+// RUNS OF PAUSES
+// A program whose only timed instructions are pauses. Every other instruction
+// adds a few cycles that the specification does not fix. A whole run bounds
+// them, because RUN_CYCLES less the pause slots is at least the cycles ahead of
+// any pause.
+struct Pause {
+  uint32_t entry;
+  uint32_t depth;
+  uint32_t cycles;
+};
+
+struct Program {
+  std::string name;
+  std::vector<uint64_t> words;
+  std::vector<Pause> pauses;  // in execution order
+
+  uint64_t slots_before(size_t k) const {
+    uint64_t slots = 0;
+    for (size_t j = 0; j < k; ++j) slots += uint64_t(pauses[j].cycles) + 1;
+    return slots;
+  }
+  uint64_t slots() const { return slots_before(pauses.size()); }
+};
+
+struct PauseRun {
+  uint64_t start = 0;  // PREADY of the START write
+  std::vector<std::pair<size_t, PcRead>> reads;
+  RunResult result;
+};
+
+uint64_t start_run(Harness& h, uint32_t mode, uint32_t sel, uint32_t budget = 0xFFFF,
+                   uint32_t step_budget = 0x00100000) {
+  write_ok(h, Master::kApb, kInstSel, sel);
+  write_ok(h, Master::kApb, kToggleBudget, budget);
+  write_ok(h, Master::kApb, kStepBudget, step_budget);
+  write_ok(h, Master::kApb, kMode, mode);
+  const uint64_t start = apb_write_cycle(h, kCtrl, kStart);
+  check(start != 0, "START refused");
+  return start;
+}
+
+// PC by APB, then by TAP, kLead cycles into pause k
+void read_in_pause(Harness& h, const Program& program, PauseRun& run, size_t k, bool tap = true) {
+  const uint64_t at = run.start + program.slots_before(k) + kLead;
+  h.run_until([&h, at] { return h.cycle() >= at; }, at);
+  run.reads.emplace_back(k, read_pc(h, Master::kApb));
+  if (tap) run.reads.emplace_back(k, read_pc(h, Master::kTap));
+}
+
+// START is accepted one cycle before its PREADY and clears the loop stack
+// within 3 cycles. The runs that call this start at entry 0 with depth 0, so PC
+// then reads 0 whether or not the first instruction has been fetched.
+constexpr uint64_t kClearCycles = 3;
+
+void expect_cleared(Harness& h, uint64_t start, const std::string& when) {
+  h.run_until([&h, start] { return h.cycle() >= start + kClearCycles; }, kClearCycles + 1);
+  const PcRead read = read_pc(h, Master::kApb);
+  check(read.ok && read.value == 0, "%s: PC 0x%03x (ok %d) in cycle %llu, %llu cycles after the START, expected 0",
+        when.c_str(), read.value, read.ok, static_cast<unsigned long long>(read.last),
+        static_cast<unsigned long long>(read.last - start));
+}
+
+RunResult wait_end(Harness& h, const PauseRun& run, uint64_t limit) {
+  const RunResult result = h.wait_done(limit, run.start);
+  check(!result.timeout, "run did not end within %llu cycles", static_cast<unsigned long long>(limit));
+  return result;
+}
+
+// Cycles of a whole run beyond its pause slots
+uint64_t overhead_of(const Program& program, const RunResult& result) {
+  check(result.run_cycles >= program.slots(), "%s: RUN_CYCLES %u below the %llu pause slots",
+        program.name.c_str(), result.run_cycles, static_cast<unsigned long long>(program.slots()));
+  return result.run_cycles >= program.slots() ? result.run_cycles - program.slots() : 0;
+}
+
+void check_pause_reads(const Program& program, const PauseRun& run, uint64_t overhead, const char* tag) {
+  for (const auto& [k, read] : run.reads) {
+    const Pause& pause = program.pauses[k];
+    const uint64_t begin = run.start + program.slots_before(k);
+    char what[160];
+    std::snprintf(what, sizeof(what), "%s %s, pause %zu at entry %u depth %u", program.name.c_str(), tag, k,
+                  pause.entry, pause.depth);
+    check_read(read, begin + overhead, begin + pause.cycles, pc_word(pause.entry, pause.depth), what);
+  }
+}
+
+// Loads the program, runs it to its end with a read in each long pause, and
+// checks the ending, STEPS and the error code against the model
+struct FullRun {
+  PauseRun run;
+  uint64_t overhead = 0;
+};
+
+FullRun run_program(Harness& h, const Program& program, uint32_t sel, uint32_t end_pc,
+                    uint32_t step_budget = 0x00100000) {
+  check(!h.load_ucode(program.words), "%s: load refused", program.name.c_str());
+  RunConfig config = make_config(h, mode_of(kSrcUcode), sel, program.words);
+  config.step_budget = step_budget;
+  const RunOutcome want = predict(h, config);
+  arm(h, case_bound(run_bound(want)));
+
+  FullRun full;
+  full.run.start = start_run(h, config.mode, config.inst_sel, config.toggle_budget, step_budget);
+  expect_cleared(h, full.run.start, program.name + ", START");
+  for (size_t k = 0; k < program.pauses.size(); ++k) {
+    if (program.pauses[k].cycles >= kLongPause) read_in_pause(h, program, full.run, k);
+  }
+  full.run.result = wait_end(h, full.run, 2 * run_bound(want));
+  const RunResult& result = full.run.result;
+  const uint32_t error = want.err_code != kErrNone ? kStError : 0;
+  check((result.status & (kStDone | kStError | kStAborted | kStFail)) == (kStDone | error) &&
+            result.err_code == want.err_code,
+        "%s: STATUS 0x%08x, model error code %u", program.name.c_str(), result.status, want.err_code);
+  check(result.steps == want.steps, "%s: STEPS %u, model %u", program.name.c_str(), result.steps, want.steps);
+  full.overhead = overhead_of(program, result);
+  check_pause_reads(program, full.run, full.overhead, "run");
+  note("%s: RUN_CYCLES %u, %llu cycles beyond the pauses, %zu reads", program.name.c_str(), result.run_cycles,
+       static_cast<unsigned long long>(full.overhead), full.run.reads.size());
+  expect_pc(h, end_pc, program.name + ", after the run");
+  return full;
+}
+
+// ABORT while pause k runs, which must stop the run at that pause's entry and depth
+void abort_in_pause(Harness& h, const Program& program, const PauseRun& run, size_t k, uint64_t overhead,
+                    Master via, const std::string& when) {
+  const Pause& pause = program.pauses[k];
+  const uint64_t begin = run.start + program.slots_before(k);
+  const uint64_t first = h.cycle();
+  write_ok(h, via, kCtrl, kAbort);
+  const uint64_t last = h.cycle();
+  check(first >= begin + overhead + kMargin && last + kMargin <= begin + pause.cycles,
+        "%s: ABORT via %s served in cycles %llu to %llu, outside pause %zu (sure from %llu to %llu)", when.c_str(),
+        master_name(via), static_cast<unsigned long long>(first), static_cast<unsigned long long>(last), k,
+        static_cast<unsigned long long>(begin + overhead), static_cast<unsigned long long>(begin + pause.cycles));
+  const RunResult ended = wait_end(h, run, 2000);
+  check((ended.status & (kStDone | kStAborted | kStError)) == (kStDone | kStAborted), "%s: STATUS 0x%08x",
+        when.c_str(), ended.status);
+  expect_pc(h, pc_word(pause.entry, pause.depth), when);
+}
+
+// Nested loops of both kinds to the stack's four frames, a pause at every
+// depth on the way in and out, and the outer loop run twice
+Program nested_program() {
+  const uint32_t p = kLongPause;
+  Program program;
+  program.name = "nested loops";
+  program.words = {
+      pause(p), rep_begin(1),            // entries 0 and 1
+      pause(p), bg_begin(1u << kSolid),  // 2 and 3
+      pause(p), rep_begin(0),            // 4 and 5
+      pause(p), bg_begin(1u << kLfsr),   // 6 and 7
+      pause(p), bg_end(),                // 8 and 9
+      pause(p), rep_end(),               // 10 and 11
+      pause(p), bg_end(),                // 12 and 13
+      pause(p), rep_end(),               // 14 and 15
+      pause(p), end(),                   // 16 and 17
+  };
+  program.pauses.push_back({0, 0, p});
+  for (int pass = 0; pass < 2; ++pass) {
+    const Pause inner[] = {{2, 1, p}, {4, 2, p}, {6, 3, p}, {8, 4, p}, {10, 3, p}, {12, 2, p}, {14, 1, p}};
+    program.pauses.insert(program.pauses.end(), std::begin(inner), std::end(inner));
+  }
+  program.pauses.push_back({16, 0, p});
+  return program;
+}
+
+constexpr uint32_t kPauseInst = 0x8;  // instance 3, untouched by pauses
+
+// CASES: LIVE PC
+
+// The run ends at END (entry 17) with an empty stack, and a second run clears
+// that value at its START
+void test_pc_nested() {
+  auto h = make_harness(401, case_bound(0));
+  for (const Master via : {Master::kApb, Master::kTap}) {
+    const uint32_t value = read_ok(*h, via, kPc);
+    check(value == 0, "PC after reset via %s reads 0x%x", master_name(via), value);
+  }
+  const Program program = nested_program();
+  run_program(*h, program, kPauseInst, pc_word(17, 0));
+  run_program(*h, program, kPauseInst, pc_word(17, 0));
+}
+
+// ABORT and core reset at depth 4, each followed by a run that starts from an
+// empty stack. The first run gives the bound on the instructions ahead of each
+// pause. An ABORT leaves PC at the pause it stopped.
+void test_pc_abort() {
+  auto h = make_harness(402, case_bound(0));
+  const Program program = nested_program();
+  const FullRun full = run_program(*h, program, kPauseInst, pc_word(17, 0));
+  arm(*h, case_bound(2 * full.run.result.run_cycles));
+
+  PauseRun aborted;
+  aborted.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
+  expect_cleared(*h, aborted.start, "START after END");
+  for (size_t k = 0; k <= 4; ++k) read_in_pause(*h, program, aborted, k);
+  abort_in_pause(*h, program, aborted, 4, full.overhead, Master::kApb, "ABORT in the depth 4 pause");
+  check_pause_reads(program, aborted, full.overhead, "aborted run");
+
+  // The next run starts at entry 0 with an empty stack, and this one is aborted
+  // from the TAP. Pause 1 gets no TAP read, so the TAP write still lands in it.
+  PauseRun again;
+  again.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
+  expect_cleared(*h, again.start, "START after an ABORT at depth 4");
+  read_in_pause(*h, program, again, 0);
+  read_in_pause(*h, program, again, 1, false);
+  abort_in_pause(*h, program, again, 1, full.overhead, Master::kTap, "ABORT from the TAP at depth 1");
+  check_pause_reads(program, again, full.overhead, "run after the ABORT");
+
+  // A core reset in the depth 4 pause returns PC to its reset value
+  PauseRun cut;
+  cut.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
+  expect_cleared(*h, cut.start, "START after an ABORT at depth 1");
+  read_in_pause(*h, program, cut, 4);
+  check_pause_reads(program, cut, full.overhead, "run cut by i_rst_n");
+  h->set_rst_n(false);
+  h->clock(8);
+  h->set_rst_n(true);
+  h->clock(8);
+  check(!h->busy(), "busy after the core reset");
+  expect_pc(*h, 0, "after a core reset in the depth 4 pause");
+
+  // The store keeps the program through i_rst_n
+  PauseRun after;
+  after.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
+  read_in_pause(*h, program, after, 0);
+  read_in_pause(*h, program, after, 1, false);
+  abort_in_pause(*h, program, after, 1, full.overhead, Master::kApb, "ABORT at depth 1 after the core reset");
+  check_pause_reads(program, after, full.overhead, "run after the core reset");
+}
+
+// Error stops with frames on the stack. Each program begins with a pause at
+// depth 0. PC keeps the entry at which the error stopped the run, which reads 0
+// for a fetch at entry 64, and the depth at that point. A second START clears it
+// and the run stops at the same place again.
+void test_pc_errors() {
+  auto h = make_harness(403, case_bound(0));
+  const uint32_t p = kLongPause;
+  std::vector<uint64_t> range_words = {pause(p), rep_begin(0), rep_begin(0), pause(p)};
+  while (range_words.size() < 64) range_words.push_back(pause(0));
+  Program range{"program counter range", range_words, {{0, 0, p}, {3, 2, p}}};
+  for (uint32_t entry = 4; entry < 64; ++entry) range.pauses.push_back({entry, 2, 0});
+
+  struct ErrorCase {
+    Program program;
+    uint32_t code;
+    uint32_t step_budget;
+    uint32_t end_pc;
+  };
+  std::vector<ErrorCase> cases = {
+      {{"stack overflow",
+        {pause(p), rep_begin(0), bg_begin(1), rep_begin(0), bg_begin(1), pause(p), rep_begin(0), end()},
+        {{0, 0, p}, {5, 4, p}}},
+       kErrOverflow,
+       0x00100000,
+       pc_word(6, 4)},
+      {{"stack underflow", {pause(p), rep_begin(0), pause(p), bg_end(), end()}, {{0, 0, p}, {2, 1, p}}},
+       kErrUnderflow,
+       0x00100000,
+       pc_word(3, 1)},
+      {range, kErrPcRange, 0x00100000, pc_word(0, 2)},
+  };
+  // Nine steps reach the pause at depth 4, and BG_END at entry 9 would be the tenth
+  Program budget = nested_program();
+  budget.name = "step budget";
+  budget.pauses.resize(5);
+  cases.push_back({budget, kErrStepBudget, 9, pc_word(9, 4)});
+
+  for (const ErrorCase& item : cases) {
+    for (int pass = 0; pass < 2; ++pass) {
+      const FullRun full = run_program(*h, item.program, kPauseInst, item.end_pc, item.step_budget);
+      check(full.run.result.err_code == item.code, "%s: error code %u, expected %u", item.program.name.c_str(),
+            full.run.result.err_code, item.code);
+    }
+  }
+}
+
+// Two groups, each ending at END (entry 4) with two frames left on the stack.
+// The run ends with the depth at which the second group's END was executed.
+void test_pc_groups() {
+  auto h = make_harness(404, case_bound(0));
+  const uint32_t p = kLongPause;
+  const uint32_t sel = 0x88;
+  const uint32_t budget = 5;
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h->num_inst(); ++i) shapes.push_back(h->shape(i));
+  uint32_t overweight = 0;
+  const std::vector<uint32_t> groups = RefModel::form_groups(shapes, sel, budget, &overweight);
+  check(groups.size() == 2, "INST_SEL 0x%x with budget %u forms %zu groups, expected 2", sel, budget, groups.size());
+
+  Program program{"frames left at END", {pause(p), rep_begin(0), bg_begin(1), pause(p), end()}, {}};
+  for (size_t g = 0; g < groups.size(); ++g) {
+    program.pauses.push_back({0, 0, p});
+    program.pauses.push_back({3, 2, p});
+  }
+  check(!h->load_ucode(program.words), "load refused");
+  RunConfig config = make_config(*h, mode_of(kSrcUcode), sel, program.words, budget);
+  const RunOutcome want = predict(*h, config);
+  arm(*h, case_bound(2 * run_bound(want)));
+
+  for (int pass = 0; pass < 2; ++pass) {
+    PauseRun run;
+    run.start = start_run(*h, config.mode, sel, budget);
+    expect_cleared(*h, run.start, pass == 0 ? "first START" : "second START");
+    for (size_t k = 0; k < program.pauses.size(); ++k) read_in_pause(*h, program, run, k);
+    run.result = wait_end(*h, run, 2 * run_bound(want));
+    check((run.result.status & (kStDone | kStError | kStAborted)) == kStDone && run.result.steps == want.steps,
+          "STATUS 0x%08x STEPS %u, model %u", run.result.status, run.result.steps, want.steps);
+    check_pause_reads(program, run, overhead_of(program, run.result), "two groups");
+    expect_pc(*h, pc_word(4, 2), "after the end of the second group");
+  }
+}
+
+// BUILT-IN ALGORITHMS
+// The program counter of a built-in run is the entry of the algorithm ROM. An
+// element's slots are its in-range accesses on the memory port, so the access
+// trace of one instance marks where each element ran.
+struct RomElement {
+  uint32_t entry;
+  uint32_t depth;
+  uint64_t accesses;
+};
+
+std::vector<RomElement> rom_elements(const InstShape& shape, uint32_t src, uint32_t alg) {
+  std::vector<RomElement> elements;
+  const auto& algorithms = builtin_algorithms();
+  uint32_t entry = 0;
+  for (uint32_t a = 0; a < algorithms.size(); ++a) {
+    uint32_t depth = 0;
+    for (const uint64_t word : algorithms[a]) {
+      const uint32_t opcode = static_cast<uint32_t>(word >> 44) & 0xF;
+      const bool selected = src == kSrcSet || a == alg;
+      if (opcode == kElement && selected) {
+        uint64_t per_address = 0;
+        for (uint32_t j = 0; j <= ((word >> 33) & 7u); ++j) {
+          const uint32_t kind = (word >> (3 * j + 1)) & 3u;
+          if (kind != kIdle) per_address += kind == kWrite ? ((word >> 25) & 0xFFu) + 1 : 1;
+        }
+        elements.push_back({entry, depth, per_address * own_length(shape, (word >> 40) & 3u)});
+      }
+      if (opcode == kBgBegin) {
+        const uint32_t mask = (word >> 36) & 0xFFu;
+        check(mask != 0 && (mask & (mask - 1)) == 0 && !(mask & ((1u << kWalkOnes) | (1u << kWalkZeros))),
+              "ROM entry %u: a background loop of more than one pass", entry);
+      }
+      check(opcode != kRepBegin, "ROM entry %u: a repeat loop", entry);
+      if (opcode == kBgBegin || opcode == kRepBegin) ++depth;
+      if ((opcode == kBgEnd || opcode == kRepEnd) && depth > 0) --depth;
+      ++entry;
+    }
+  }
+  return elements;
+}
+
+// First entry of the run and PC once it has ended, the END of its last algorithm
+struct RomSpan {
+  uint32_t first;
+  uint32_t end_pc;
+};
+
+RomSpan rom_span(uint32_t src, uint32_t alg) {
+  const auto& algorithms = builtin_algorithms();
+  RomSpan span{0, 0};
+  uint32_t entry = 0;
+  for (uint32_t a = 0; a < algorithms.size(); ++a) {
+    const bool selected = src == kSrcSet || a == alg;
+    if (selected && (src != kSrcSet || a == 0)) span.first = entry;
+    uint32_t depth = 0;
+    for (const uint64_t word : algorithms[a]) {
+      const uint32_t opcode = static_cast<uint32_t>(word >> 44) & 0xF;
+      if (opcode == kEnd && selected) span.end_pc = pc_word(entry, depth);
+      if (opcode == kBgBegin || opcode == kRepBegin) ++depth;
+      if ((opcode == kBgEnd || opcode == kRepEnd) && depth > 0) --depth;
+      ++entry;
+    }
+  }
+  return span;
+}
+
+void test_pc_builtin() {
+  auto h = make_harness(406, case_bound(0));
+  const int inst = 6;
+  const InstShape& shape = h->shape(inst);
+  check(shape.depth == (1u << shape.aw()), "instance %d has out-of-range addresses", inst);
+  const uint64_t delay = h->fabric_lat() + 6 - shape.read_lat;  // slot to memory access
+
+  std::vector<uint64_t> accesses;
+  h->add_monitor([&accesses, inst](Harness& edge) {
+    const MemPort& port = edge.mem_port(inst);
+    if (port.test_mode && port.ce) accesses.push_back(edge.cycle());
+  });
+
+  struct Source {
+    uint32_t src;
+    uint32_t alg;
+  };
+  const Source sources[] = {{kSrcSet, 0}, {kSrcOne, 0}, {kSrcOne, 2}};
+  for (const Source& source : sources) {
+    const uint32_t mode = mode_of(source.src, source.alg);
+    const std::vector<RomElement> elements = rom_elements(shape, source.src, source.alg);
+    const RunOutcome want = predict(*h, make_config(*h, mode, 1u << inst));
+    arm(*h, case_bound(run_bound(want)));
+    accesses.clear();
+
+    const RomSpan span = rom_span(source.src, source.alg);
+    const uint64_t start = start_run(*h, mode, 1u << inst);
+    char label[40];
+    std::snprintf(label, sizeof(label), "MODE 0x%x", mode);
+
+    // Checkerboard starts at entry 14, which a read this early may or may not see
+    if (span.first == 0) expect_cleared(*h, start, std::string("START of ") + label);
+    std::vector<std::pair<size_t, PcRead>> reads;
+    uint64_t before = 0;
+    for (size_t e = 0; e < elements.size(); ++e) {
+      const uint64_t at = before + 16;
+      h->run_until([&] { return accesses.size() >= at; }, 2 * run_bound(want));
+      reads.emplace_back(e, read_pc(*h, Master::kApb));
+      if (elements[e].accesses >= kTapSlots) reads.emplace_back(e, read_pc(*h, Master::kTap));
+      before += elements[e].accesses;
+    }
+    const RunResult result = h->wait_done(2 * run_bound(want), start);
+    check((result.status & (kStDone | kStError | kStAborted | kStFail)) == kStDone, "%s: STATUS 0x%08x", label,
+          result.status);
+    check(accesses.size() == before, "%s: %zu accesses on instance %d, the elements have %llu", label,
+          accesses.size(), inst, static_cast<unsigned long long>(before));
+
+    uint64_t first = 0;
+    for (size_t e = 0; e < elements.size() && accesses.size() == before; ++e) {
+      const RomElement& element = elements[e];
+      const uint64_t low = accesses[first] - delay;
+      const uint64_t high = accesses[first + element.accesses - 1] - delay;
+      for (const auto& [index, read] : reads) {
+        if (index != e) continue;
+        char what[80];
+        std::snprintf(what, sizeof(what), "%s, element at ROM entry %u", label, element.entry);
+        check_read(read, low, high, pc_word(element.entry, element.depth), what);
+      }
+      first += element.accesses;
+    }
+    note("%s: %zu elements, %zu PC reads, RUN_CYCLES %u", label, elements.size(), reads.size(),
+         result.run_cycles);
+    expect_pc(*h, span.end_pc, std::string("after the end of the built-in run, ") + label);
+  }
+}
+
+// DATA BITS ABOVE THE WIDTH
+const char* high_bits_name(Harness::HighBits mode) {
+  switch (mode) {
+    case Harness::HighBits::kRandom: return "random bits";
+    case Harness::HighBits::kOnes: return "all ones";
+    default: return "no noise";
+  }
+}
+
+constexpr Harness::HighBits kHighModes[] = {Harness::HighBits::kZero, Harness::HighBits::kRandom,
+                                            Harness::HighBits::kOnes};
+
+// Write data and bit enables above the width on every test write, and the noise
+// seen back through o_fn_rdata, which always equals i_mem_rdata
+struct WidthWatch {
+  uint64_t writes = 0;
+  uint64_t wide_writes = 0;
+  std::vector<uint64_t> noisy;   // cycles with a bit set above the width of o_fn_rdata
+  std::vector<uint64_t> sample;  // cycles looked at while noise was on
+  std::vector<uint64_t> short_ones;  // all-ones cycles in which a bit above the width was 0
+  Harness::HighBits driven = Harness::HighBits::kZero;  // mode of the value on the pins now
+
+  explicit WidthWatch(Harness& h)
+      : noisy(h.num_inst()), sample(h.num_inst()), short_ones(h.num_inst()) {
+    h.add_monitor([this](Harness& edge) {
+      const Harness::HighBits mode = driven;
+      driven = edge.high_bits;
+      for (int i = 0; i < edge.num_inst(); ++i) {
+        const int width = static_cast<int>(edge.shape(i).width);
+        const DataWord above = DataWord::ones(144) & ~DataWord::ones(width);
+        const MemPort& port = edge.mem_port(i);
+        if (port.test_mode && port.ce && port.we) {
+          ++writes;
+          if (((port.wdata | port.wmask) & above).any()) {
+            if (wide_writes == 0) {
+              note("cycle %llu: instance %d writes data %s mask %s above its width of %d",
+                   static_cast<unsigned long long>(edge.cycle()), i, (port.wdata & above).hex(144).c_str(),
+                   (port.wmask & above).hex(144).c_str(), width);
+            }
+            ++wide_writes;
+          }
+        }
+        if (mode == Harness::HighBits::kZero || !above.any()) continue;
+        const DataWord seen = edge.fn_rdata(i) & above;
+        ++sample[i];
+        noisy[i] += seen.any() ? 1 : 0;
+        if (mode == Harness::HighBits::kOnes && seen != above) ++short_ones[i];
+      }
+    });
+  }
+
+  void check_all(Harness& h) const {
+    check(writes > 0, "no test write seen");
+    check(wide_writes == 0, "%llu of %llu test writes with data or mask bits above the width",
+          static_cast<unsigned long long>(wide_writes), static_cast<unsigned long long>(writes));
+    for (int i = 0; i < h.num_inst(); ++i) {
+      if (h.shape(i).width >= 144) continue;
+      check(noisy[i] > 0, "instance %d: no noise seen above its width in %llu cycles", i,
+            static_cast<unsigned long long>(sample[i]));
+      check(short_ones[i] == 0, "instance %d: %llu all-ones cycles with a bit above the width low", i,
+            static_cast<unsigned long long>(short_ones[i]));
+    }
+  }
+};
+
+std::vector<uint32_t> read_log(Harness& h, uint32_t count) {
+  std::vector<uint32_t> words;
+  for (uint32_t r = 0; r < count && r < kLogRecords; ++r) {
+    const std::array<uint32_t, 8> record = h.read_log_record(Master::kApb, r);
+    words.insert(words.end(), record.begin(), record.end());
+  }
+  return words;
+}
+
+void test_high_clean() {
+  auto h = make_harness(411, case_bound(0));
+  WidthWatch watch(*h);
+  const uint32_t sel = h->all_inst_mask();
+  const uint64_t bound = march_cm_bound(*h, sel);
+  arm(*h, case_bound(3 * bound));
+
+  uint32_t clean_cycles = 0;
+  for (const Harness::HighBits mode : kHighModes) {
+    h->high_bits = mode;
+    const char* name = high_bits_name(mode);
+    const RunResult result = h->run(kMarchCm, sel, 0x00100000, 2 * bound);
+    check(!result.timeout && (result.status & (kStDone | kStFail | kStError | kStAborted)) == kStDone,
+          "%s: STATUS 0x%08x", name, result.status);
+    check(result.inst_fail == 0, "%s: INST_FAIL 0x%02x", name, result.inst_fail);
+    for (int i = 0; i < h->num_inst(); ++i) {
+      check(result.fail_count[i] == 0, "%s: FAIL_COUNT[%d] %u", name, i, result.fail_count[i]);
+    }
+    check(read_ok(*h, kLogTotal) == 0, "%s: records logged", name);
+    check(result.run_cycles <= bound, "%s: RUN_CYCLES %u above 10N + 64 = %llu", name, result.run_cycles,
+          static_cast<unsigned long long>(bound));
+    if (mode == Harness::HighBits::kZero) clean_cycles = result.run_cycles;
+    check(result.run_cycles == clean_cycles, "%s: RUN_CYCLES %u, %u without noise", name, result.run_cycles,
+          clean_cycles);
+    note("%s: March C- on every instance in %u cycles", name, result.run_cycles);
+  }
+  watch.check_all(*h);
+}
+
+// Everything the host reads after a run with fails
+struct FaultReadout {
+  RunResult result;
+  uint32_t log_count = 0;
+  uint32_t log_overflow = 0;
+  uint32_t log_total = 0;
+  std::vector<uint32_t> log;
+  uint32_t ra_status = 0;
+  uint32_t verdict_lo = 0;
+  std::vector<RepairWord> words;
+};
+
+void test_high_fault() {
+  auto h = make_harness(412, case_bound(0));
+  WidthWatch watch(*h);
+  const uint32_t sel = h->all_inst_mask();
+  const uint64_t bound = march_cm_bound(*h, sel);
+  uint32_t search = 0;
+  for (int i = 0; i < h->num_inst(); ++i) search = std::max(search, ra_shape_of(h->shape(i)).search_bound());
+  arm(*h, case_bound(3 * (bound + search)));
+
+  // One stuck-at cell per instance on its top bit inside the width
+  uint64_t rng = 0x5EED0412;
+  for (int i = 0; i < h->num_inst(); ++i) {
+    const InstShape& shape = h->shape(i);
+    uint32_t addr = 0;
+    do addr = static_cast<uint32_t>(splitmix(rng) & ((1u << shape.aw()) - 1)); while (!shape.in_range(addr));
+    h->mem(i).add_fault(saf(addr, shape.width - 1, i % 2 == 1));
+    note("instance %d: %s", i, fault_list(*h, i).c_str());
+  }
+  const RunConfig config = make_config(*h, kMarchCm, sel);
+  std::vector<MemModel> copies = snapshot(*h);
+  const PassPrediction want = predict_pass(*h, copies, config, std::vector<RepairWord>(h->num_inst()));
+  const LogPrediction& log = want.outcome.log;
+  std::vector<uint32_t> log_words;
+  for (const FailRecord& record : log.held) {
+    const LogWords words = record.words();
+    log_words.insert(log_words.end(), words.begin(), words.end());
+  }
+
+  FaultReadout clean;
+  for (const Harness::HighBits mode : kHighModes) {
+    h->high_bits = mode;
+    const char* name = high_bits_name(mode);
+    FaultReadout seen;
+    seen.result = h->run(spec_of(config, 2 * bound));
+    compare_fail_counts(*h, seen.result, want.outcome, name);
+    seen.log_count = read_ok(*h, kLogCount);
+    seen.log_overflow = read_ok(*h, kLogOverflow);
+    seen.log_total = read_ok(*h, kLogTotal);
+    seen.log = read_log(*h, seen.log_count);
+    check(seen.log_count == log.log_count && seen.log_overflow == log.log_overflow &&
+              seen.log_total == log.log_total,
+          "%s: LOG_COUNT %u LOG_OVERFLOW %u LOG_TOTAL %u, model %u %u %u", name, seen.log_count,
+          seen.log_overflow, seen.log_total, log.log_count, log.log_overflow, log.log_total);
+    for (size_t w = 0; w < seen.log.size() && w < log_words.size(); ++w) {
+      check(seen.log[w] == log_words[w], "%s: record %zu word %zu reads 0x%08x, model 0x%08x", name, w / 8, w % 8,
+            seen.log[w], log_words[w]);
+    }
+
+    const uint64_t end = h->cycle() + search + 1000;
+    do seen.ra_status = read_ok(*h, kRaStatus); while (!(seen.ra_status & kRaValid) && h->cycle() < end);
+    check(seen.ra_status == kRaValid, "%s: RA_STATUS 0x%x, expected valid alone", name, seen.ra_status);
+    seen.verdict_lo = read_ok(*h, kRaVerdictLo);
+    seen.words = captured_words(*h);
+    for (int i = 0; i < h->num_inst(); ++i) {
+      check(verdict_field(seen.verdict_lo, i) == static_cast<uint32_t>(want.verdict[i]),
+            "%s: instance %d verdict %s, model %s", name, i,
+            ra_verdict_name(static_cast<RaVerdict>(verdict_field(seen.verdict_lo, i))),
+            ra_verdict_name(want.verdict[i]));
+      check(seen.words[i] == want.captured[i], "%s: instance %d repair word %s, model %s", name, i,
+            text_of(seen.words[i]).c_str(), text_of(want.captured[i]).c_str());
+    }
+
+    if (mode == Harness::HighBits::kZero) {
+      clean = seen;
+      continue;
+    }
+    check(seen.result.fail_count == clean.result.fail_count && seen.result.inst_fail == clean.result.inst_fail &&
+              seen.result.run_cycles == clean.result.run_cycles,
+          "%s: FAIL_COUNT, INST_FAIL or RUN_CYCLES %u differ from the run without noise (%u)", name,
+          seen.result.run_cycles, clean.result.run_cycles);
+    check(seen.log == clean.log && seen.log_total == clean.log_total && seen.log_overflow == clean.log_overflow,
+          "%s: log differs from the run without noise", name);
+    check(seen.ra_status == clean.ra_status && seen.verdict_lo == clean.verdict_lo && seen.words == clean.words,
+          "%s: analysis differs from the run without noise", name);
+  }
+  note("%u fails, %u logged, verdicts 0x%08x", log.log_total + log.log_overflow, log.log_count, clean.verdict_lo);
+  watch.check_all(*h);
+}
+
+// MISR of the fault-free ROM contents, each word folded to 32 bits
+uint32_t rom_signature(Harness& h, int rom, uint32_t poly) {
+  uint32_t misr = 0xFFFFFFFFu;
+  for (uint32_t addr = 0; addr < h.rom_shape(rom).depth; ++addr) {
+    const DataWord data = h.rom_data(rom, addr) & DataWord::ones(static_cast<int>(h.rom_shape(rom).width));
+    uint32_t fold = 0;
+    for (int lsb = 0; lsb < 144; lsb += 32) fold ^= static_cast<uint32_t>(data.field(lsb, std::min(32, 144 - lsb)));
+    misr = ((misr << 1) ^ ((misr >> 31) ? poly : 0u)) ^ fold;
+  }
+  return misr;
+}
+
+void test_high_rom() {
+  auto h = make_harness(413, case_bound(0));
+  check(h->has_rom() && h->num_rom() > 0, "build without a ROM");
+  const uint32_t poly = read_ok(*h, kMisrPoly);
+  const uint32_t swept = (1u << h->num_rom()) - 1;
+  uint32_t deepest = 0;
+  for (int r = 0; r < h->num_rom(); ++r) {
+    deepest = std::max(deepest, h->rom_shape(r).depth);
+    write_ok(*h, kRomExp + r, rom_signature(*h, r, poly));
+  }
+  const uint32_t cycles = deepest + h->fabric_lat() + 14;
+  arm(*h, case_bound(3 * uint64_t(cycles)));
+
+  std::vector<uint32_t> clean;
+  for (const Harness::HighBits mode : kHighModes) {
+    h->high_bits = mode;
+    const char* name = high_bits_name(mode);
+    write_ok(*h, kMode, mode_of(kSrcRom));
+    const uint64_t start = apb_write_cycle(*h, kCtrl, kStart);
+    check(start != 0, "%s: START refused", name);
+    const RunResult result = h->wait_done(4 * cycles, start);
+    check(!result.timeout && (result.status & (kStDone | kStFail | kStError)) == kStDone, "%s: STATUS 0x%08x",
+          name, result.status);
+    check(result.run_cycles == cycles, "%s: RUN_CYCLES %u, expected %u", name, result.run_cycles, cycles);
+    const uint32_t status = read_ok(*h, kRomStatus);
+    check(status == swept, "%s: ROM_STATUS 0x%03x, expected 0x%03x", name, status, swept);
+    std::vector<uint32_t> signatures;
+    for (int r = 0; r < h->num_rom(); ++r) {
+      signatures.push_back(read_ok(*h, kRomSig + r));
+      check(signatures[r] == rom_signature(*h, r, poly), "%s: ROM_SIG[%d] 0x%08x, model 0x%08x", name, r,
+            signatures[r], rom_signature(*h, r, poly));
+    }
+    if (mode == Harness::HighBits::kZero) clean = signatures;
+    check(signatures == clean, "%s: signatures differ from the run without noise", name);
+    note("%s: ROM_SIG[0] 0x%08x", name, signatures[0]);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const std::vector<Case> cases = {
+      {"pc_nested_loops", test_pc_nested},
+      {"pc_abort_reset", test_pc_abort},
+      {"pc_errors", test_pc_errors},
+      {"pc_groups", test_pc_groups},
+      {"pc_builtin", test_pc_builtin},
+      {"high_bits_clean", test_high_clean},
+      {"high_bits_fault", test_high_fault},
+      {"high_bits_rom", test_high_rom},
+  };
+  CaseHooks hooks;
+  hooks.before = [] { harness_assertions = 0; };
+  hooks.after = [] {
+    check(harness_assertions == 0, "%llu assertion errors", static_cast<unsigned long long>(harness_assertions));
+  };
+  return run_selected(Arguments(argc, argv).names(), cases, {}, hooks);
+}
