@@ -204,17 +204,6 @@ void wait_load(Harness& h) {
   check(ended, "power-on load did not end");
 }
 
-// REGACC capture after the host timing rules, polled while pending
-uint64_t settled_response(Harness& h) {
-  h.tap().idle(8);
-  uint64_t response = h.tap().poll();
-  for (int k = 0; k < 16 && TapBfm::pending(response); ++k) {
-    h.tap().idle(8);
-    response = h.tap().poll();
-  }
-  return response;
-}
-
 // Pins of a reset, for the cases that pulse both
 using ResetSetter = void (Harness::*)(bool);
 struct ResetPin {
@@ -542,7 +531,7 @@ void test_apb_meets_tap() {
     }
     check(switches == 1 && last == new_value, "round %u: reads switched %d times and end at 0x%x", round, switches,
           last);
-    const RegResult response = TapBfm::decode(settled_response(*h));
+    const RegResult response = TapBfm::decode(poll_response(*h));
     check(response.done && !response.error && !response.met_reset && !response.core_reset && response.rdata == 0,
           "round %u: TAP write response %s", round, response_fields(response.raw).c_str());
   }
@@ -881,37 +870,41 @@ struct PulsePattern {
   bool power;
 };
 
+// One pin held low from low to high
+struct Pulse {
+  bool por;
+  uint64_t low;
+  uint64_t high;
+};
+
+// Events in time order, pulse by pulse where they meet in one cycle
+PulsePattern pulse_pattern(const std::string& name, const std::vector<Pulse>& pulses) {
+  PulsePattern pattern{name, {}, false};
+  for (const Pulse& pulse : pulses) {
+    pattern.events.push_back({pulse.low, pulse.por, false});
+    pattern.events.push_back({pulse.high, pulse.por, true});
+    pattern.power |= pulse.por;
+  }
+  std::stable_sort(pattern.events.begin(), pattern.events.end(),
+                   [](const PinEvent& a, const PinEvent& b) { return a.at < b.at; });
+  return pattern;
+}
+
 std::vector<PulsePattern> pulse_patterns() {
   std::vector<PulsePattern> patterns;
   for (const uint64_t length : {2u, 3u, 12u}) {
     const std::string cycles = " for " + std::to_string(length) + " cycles";
-    patterns.push_back({"i_rst_n" + cycles, {{0, false, false}, {length, false, true}}, false});
-    patterns.push_back({"i_por_n" + cycles, {{0, true, false}, {length, true, true}}, true});
-    patterns.push_back({"both" + cycles,
-                        {{0, false, false}, {0, true, false}, {length, false, true}, {length, true, true}},
-                        true});
+    patterns.push_back(pulse_pattern("i_rst_n" + cycles, {{false, 0, length}}));
+    patterns.push_back(pulse_pattern("i_por_n" + cycles, {{true, 0, length}}));
+    patterns.push_back(pulse_pattern("both" + cycles, {{false, 0, length}, {true, 0, length}}));
   }
-  patterns.push_back({"i_rst_n then i_por_n, overlapping",
-                      {{0, false, false}, {3, true, false}, {6, false, true}, {9, true, true}},
-                      true});
-  patterns.push_back({"i_por_n then i_rst_n, overlapping",
-                      {{0, true, false}, {3, false, false}, {6, true, true}, {9, false, true}},
-                      true});
-  patterns.push_back({"i_por_n inside i_rst_n",
-                      {{0, false, false}, {3, true, false}, {5, true, true}, {10, false, true}},
-                      true});
-  patterns.push_back({"i_rst_n inside i_por_n",
-                      {{0, true, false}, {3, false, false}, {5, false, true}, {10, true, true}},
-                      true});
-  patterns.push_back({"i_rst_n released as i_por_n falls",
-                      {{0, false, false}, {4, false, true}, {4, true, false}, {8, true, true}},
-                      true});
-  patterns.push_back({"i_rst_n during the power-on load",
-                      {{0, true, false}, {4, true, true}, {600, false, false}, {603, false, true}},
-                      true});
-  patterns.push_back({"i_rst_n twice, two cycles apart",
-                      {{0, false, false}, {2, false, true}, {4, false, false}, {6, false, true}},
-                      false});
+  patterns.push_back(pulse_pattern("i_rst_n then i_por_n, overlapping", {{false, 0, 6}, {true, 3, 9}}));
+  patterns.push_back(pulse_pattern("i_por_n then i_rst_n, overlapping", {{true, 0, 6}, {false, 3, 9}}));
+  patterns.push_back(pulse_pattern("i_por_n inside i_rst_n", {{false, 0, 10}, {true, 3, 5}}));
+  patterns.push_back(pulse_pattern("i_rst_n inside i_por_n", {{true, 0, 10}, {false, 3, 5}}));
+  patterns.push_back(pulse_pattern("i_rst_n released as i_por_n falls", {{false, 0, 4}, {true, 4, 8}}));
+  patterns.push_back(pulse_pattern("i_rst_n during the power-on load", {{true, 0, 4}, {false, 600, 603}}));
+  patterns.push_back(pulse_pattern("i_rst_n twice, two cycles apart", {{false, 0, 2}, {false, 4, 6}}));
   return patterns;
 }
 

@@ -241,6 +241,14 @@ struct ApbWrite {
   bool read_back = false;
 };
 
+std::shared_ptr<TimingWrite> timing_write(Kind kind, uint32_t old_length, uint32_t new_length) {
+  auto write = std::make_shared<TimingWrite>();
+  write->kind = kind;
+  write->old_length = old_length;
+  write->new_length = new_length;
+  return write;
+}
+
 ApbWrite post_timing_write(Rig& rig, TimingWrite& write, uint32_t addr, uint32_t value, bool read_back) {
   Harness& h = *rig.h;
   ApbWrite posted;
@@ -554,10 +562,7 @@ void test_pulse_write_apb() {
   const uint32_t status = run_program(rig, burn_bound(rig, burn, 3, new_pulse), [&] {
     h.run_until([&] { return rig.watch->count(Kind::kPulse) > k; }, burn_bound(rig, burn, 3, old_pulse));
     h.clock(3);
-    auto write = std::make_shared<TimingWrite>();
-    write->kind = Kind::kPulse;
-    write->old_length = old_pulse;
-    write->new_length = new_pulse;
+    auto write = timing_write(Kind::kPulse, old_pulse, new_pulse);
     rig.watch->write = write;
     const ApbWrite posted = post_timing_write(rig, *write, kFusePulse, new_pulse, true);
     check_apb_write(rig, posted, new_pulse, "FUSE_PULSE over APB");
@@ -588,10 +593,7 @@ void test_pulse_write_tap() {
     h.tap().launch_parked(true, kFusePulse, new_pulse);
     h.run_until([&] { return rig.watch->count(Kind::kPulse) > k; }, burn_bound(rig, burn, 3, old_pulse));
     h.clock(20);
-    auto write = std::make_shared<TimingWrite>();
-    write->kind = Kind::kPulse;
-    write->old_length = old_pulse;
-    write->new_length = pulse_width(new_pulse);
+    auto write = timing_write(Kind::kPulse, old_pulse, pulse_width(new_pulse));
     rig.watch->write = write;
     const RegResult response = release_tap_write(rig, *write, kFusePulse, new_pulse);
     check(response.ok(), "FUSE_PULSE over the TAP not accepted (%s)", response_text(response).c_str());
@@ -641,26 +643,32 @@ void check_loaded(Rig& rig, const LoadImage& load, uint32_t status, const std::s
   check(rig.watch->count(Kind::kPulse) == 0, "%s: LOAD pulsed", text);
 }
 
+// LOAD at old_sense, stopped 4 cycles into strobe k, with the write of new_sense
+// armed on the watch. With parked set, the TAP write waits in Pause-DR.
+std::shared_ptr<TimingWrite> start_sense_load(Rig& rig, const LoadImage& load, uint32_t old_sense,
+                                              uint32_t new_sense, size_t k, uint64_t bound, bool parked) {
+  Harness& h = *rig.h;
+  arm(h, case_bound(bound));
+  rig.timing(old_sense, kFusePulseReset);
+  h.fuse().array = load.image.raw;
+  if (parked) h.tap().launch_parked(true, kFuseSense, new_sense);
+
+  check(apb_write_cycle(h, kFuseCmd, kLoadCommand) != 0, "LOAD refused");
+  h.run_until([&] { return rig.watch->count(Kind::kSense) > k; }, bound);
+  h.clock(4);
+  auto write = timing_write(Kind::kSense, old_sense, new_sense);
+  rig.watch->write = write;
+  return write;
+}
+
 void test_sense_write_load_apb() {
   Rig rig(903);
-  Harness& h = *rig.h;
   const LoadImage load = load_image(rig, 0x5E45E);
   const uint32_t old_sense = 20;
   const uint32_t new_sense = 4;
   const size_t k = 4;
   const uint64_t bound = fuse::load_cycles(load.model, old_sense, 0, rig.chain_len);
-  arm(h, case_bound(bound));
-  rig.timing(old_sense, kFusePulseReset);
-  h.fuse().array = load.image.raw;
-
-  check(apb_write_cycle(h, kFuseCmd, kLoadCommand) != 0, "LOAD refused");
-  h.run_until([&] { return rig.watch->count(Kind::kSense) > k; }, bound);
-  h.clock(4);
-  auto write = std::make_shared<TimingWrite>();
-  write->kind = Kind::kSense;
-  write->old_length = old_sense;
-  write->new_length = new_sense;
-  rig.watch->write = write;
+  const auto write = start_sense_load(rig, load, old_sense, new_sense, k, bound, false);
   const ApbWrite posted = post_timing_write(rig, *write, kFuseSense, new_sense, true);
   check_apb_write(rig, posted, new_sense, "FUSE_SENSE over APB");
   const uint32_t status = rig.wait_idle(bound);
@@ -682,19 +690,7 @@ void test_sense_write_load_tap() {
   const uint32_t new_sense = 2;
   const size_t k = 3;
   const uint64_t bound = fuse::load_cycles(load.model, old_sense, 0, rig.chain_len);
-  arm(h, case_bound(bound));
-  rig.timing(old_sense, kFusePulseReset);
-  h.fuse().array = load.image.raw;
-
-  h.tap().launch_parked(true, kFuseSense, new_sense);
-  check(apb_write_cycle(h, kFuseCmd, kLoadCommand) != 0, "LOAD refused");
-  h.run_until([&] { return rig.watch->count(Kind::kSense) > k; }, bound);
-  h.clock(4);
-  auto write = std::make_shared<TimingWrite>();
-  write->kind = Kind::kSense;
-  write->old_length = old_sense;
-  write->new_length = new_sense;
-  rig.watch->write = write;
+  const auto write = start_sense_load(rig, load, old_sense, new_sense, k, bound, true);
   const RegResult response = release_tap_write(rig, *write, kFuseSense, new_sense);
   check(response.ok(), "FUSE_SENSE over the TAP not accepted (%s)", response_text(response).c_str());
   const RegResult read = h.reg(Master::kTap, false, kFuseSense);
@@ -731,10 +727,7 @@ void test_sense_write_verify() {
     check(found, "no read-back of word %u seen", word);
     k = watch.count(Kind::kSense) - 1;
     h.clock(1);
-    auto write = std::make_shared<TimingWrite>();
-    write->kind = Kind::kSense;
-    write->old_length = old_sense;
-    write->new_length = new_sense;
+    auto write = timing_write(Kind::kSense, old_sense, new_sense);
     watch.write = write;
     const ApbWrite posted = post_timing_write(rig, *write, kFuseSense, new_sense, true);
     check_apb_write(rig, posted, new_sense, "FUSE_SENSE in the read-back");
@@ -834,10 +827,7 @@ void pulse_edge_sweep(bool at_end) {
     arm(h, case_bound(bound));
     rig.timing(sense, old_pulse);
     const uint64_t lead = apb_lead(rig, offset == -3);
-    auto write = std::make_shared<TimingWrite>();
-    write->kind = Kind::kPulse;
-    write->old_length = old_pulse;
-    write->new_length = new_pulse;
+    auto write = timing_write(Kind::kPulse, old_pulse, new_pulse);
     bool aimed = false;
 
     const uint32_t status = run_program(rig, bound, [&] {
@@ -909,10 +899,7 @@ void test_sense_write_edges() {
     arm(h, case_bound(bound));
     rig.timing(old_sense, kFusePulseReset);
     const uint64_t lead = apb_lead(rig, offset == -2);
-    auto write = std::make_shared<TimingWrite>();
-    write->kind = Kind::kSense;
-    write->old_length = old_sense;
-    write->new_length = new_sense;
+    auto write = timing_write(Kind::kSense, old_sense, new_sense);
     PortWatch& watch = *rig.watch;
 
     // Strobe k follows strobe k - 1 at the spacing seen before strobe k - 1

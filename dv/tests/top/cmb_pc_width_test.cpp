@@ -256,6 +256,16 @@ void test_pc_nested() {
   run_program(*h, program, kPauseInst, pc_word(17, 0));
 }
 
+// Reads in pauses 0 and 1, then an ABORT in pause 1. Pause 1 gets no TAP read,
+// so a TAP write still lands in it.
+void abort_at_depth_one(Harness& h, const Program& program, PauseRun& run, uint64_t overhead, Master via,
+                        const std::string& when, const char* tag) {
+  read_in_pause(h, program, run, 0);
+  read_in_pause(h, program, run, 1, false);
+  abort_in_pause(h, program, run, 1, overhead, via, when);
+  check_pause_reads(program, run, overhead, tag);
+}
+
 // ABORT and core reset at depth 4, each followed by a run that starts from an
 // empty stack. The first run gives the bound on the instructions ahead of each
 // pause. An ABORT leaves PC at the pause it stopped.
@@ -273,14 +283,12 @@ void test_pc_abort() {
   check_pause_reads(program, aborted, full.overhead, "aborted run");
 
   // The next run starts at entry 0 with an empty stack, and this one is aborted
-  // from the TAP. Pause 1 gets no TAP read, so the TAP write still lands in it.
+  // from the TAP
   PauseRun again;
   again.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
   expect_cleared(*h, again.start, "START after an ABORT at depth 4");
-  read_in_pause(*h, program, again, 0);
-  read_in_pause(*h, program, again, 1, false);
-  abort_in_pause(*h, program, again, 1, full.overhead, Master::kTap, "ABORT from the TAP at depth 1");
-  check_pause_reads(program, again, full.overhead, "run after the ABORT");
+  abort_at_depth_one(*h, program, again, full.overhead, Master::kTap, "ABORT from the TAP at depth 1",
+                     "run after the ABORT");
 
   // A core reset in the depth 4 pause returns PC to its reset value
   PauseRun cut;
@@ -298,10 +306,8 @@ void test_pc_abort() {
   // The store keeps the program through i_rst_n
   PauseRun after;
   after.start = start_run(*h, mode_of(kSrcUcode), kPauseInst);
-  read_in_pause(*h, program, after, 0);
-  read_in_pause(*h, program, after, 1, false);
-  abort_in_pause(*h, program, after, 1, full.overhead, Master::kApb, "ABORT at depth 1 after the core reset");
-  check_pause_reads(program, after, full.overhead, "run after the core reset");
+  abort_at_depth_one(*h, program, after, full.overhead, Master::kApb, "ABORT at depth 1 after the core reset",
+                     "run after the core reset");
 }
 
 // Error stops with frames on the stack. Each program begins with a pause at

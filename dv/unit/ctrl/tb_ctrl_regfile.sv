@@ -382,6 +382,21 @@ module tb_ctrl_regfile;
   int          grant_cycle;
   int          done_cycle;
 
+  // INST_SEL write set up in reset, which is released after access_cycles cycles
+  // of its access phase
+  task automatic write_across_reset(input logic [31:0] data, input int access_cycles,
+                                    input string when);
+    apb_setup(1'b1, 12'h014, data, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (access_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    apb_finish(value, err);
+    check(!err && apb_waits == 1, $sformatf(
+          "transfer set up inside %s, PSLVERR %0d, %0d wait states", when, err, apb_waits));
+    check(p_inst_sel == N'(data), $sformatf("transfer set up inside %s writes", when));
+  endtask
+
   initial begin
     do_reset();
 
@@ -882,15 +897,7 @@ module tb_ctrl_regfile;
     apb_access(value, err);
     check(err, "transfer that met the first reset ends with PSLVERR");
     rst_n = 1'b0;
-    apb_setup(1'b1, 12'h014, 32'h3, 4'hF);
-    @(negedge clk);
-    penable = 1'b1;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
-    apb_finish(value, err);
-    check(!err && apb_waits == 1, $sformatf(
-          "transfer set up inside the second reset, PSLVERR %0d, %0d wait states", err, apb_waits));
-    check(p_inst_sel == N'(3), "transfer set up inside the second reset writes");
+    write_across_reset(32'h3, 2, "the second reset");
     end_case();
 
     begin_case("APB master reset with the core drops its transfer and sets up another");
@@ -903,15 +910,7 @@ module tb_ctrl_regfile;
     psel    = 1'b0;
     penable = 1'b0;
     @(negedge clk);
-    apb_setup(1'b1, 12'h014, 32'h6, 4'hF);
-    @(negedge clk);
-    penable = 1'b1;
-    @(negedge clk);
-    rst_n = 1'b1;
-    apb_finish(value, err);
-    check(!err && apb_waits == 1, $sformatf(
-          "transfer set up inside the reset, PSLVERR %0d, %0d wait states", err, apb_waits));
-    check(p_inst_sel == N'(6), "transfer set up inside the reset writes");
+    write_across_reset(32'h6, 1, "the reset");
     end_case();
 
     begin_case("register access in the first cycle after reset");
