@@ -355,3 +355,83 @@ handled by the specification and are kept as checks of the serial chain.
      - unit-ra (``seeded_row_fails``, ``seeded_col_fails``), assertion
        ``a_no_twin_spare`` of ``cmb_ra`` in every suite that runs with
        assertions on
+
+Review of the RTL
+=================
+
+Before the release the RTL itself was read against the specification, unit
+by unit, and each suspected fault was turned into a test case first. The
+rows below are the faults that the cases confirmed. The structural points of
+the same reading that stay open are listed in ``doc/known_issues.rst``
+(timing of paths across units and the clock-domain constraints).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - An ABORT accepted in the cycle in which the retest hand-over gives its
+       capture or update. The specification did not say whether that step
+       completes, and a one-cycle sweep had never checked the outcome.
+     - medium
+     - The Retest section gives the cycle of every hand-over step in
+       register and pin terms and the outcome of an ABORT in each cycle. A
+       step given in the accepted cycle completes, so the applied repair is
+       the old or the captured one for every instance alike.
+     - test-retest-abort (``retest_abort_sweep``)
+   * - RR-2
+     - An ABORT accepted in the first cycle of the retest pass dropped the
+       pass's clear slot, so ``FAIL_COUNT`` kept the test pass values while
+       ``INST_FAIL`` and the log described the retest pass.
+     - medium
+     - The retest pass sends its clear slot under an ABORT.
+     - test-retest-abort (``retest_abort_sweep``), unit-seq
+   * - RR-3
+     - TRST, or the Test-Logic-Reset state, reset the TCK registers outside
+       the controller through a release synchronizer only, so its assertion
+       could reach them anywhere in a TCK cycle.
+     - high
+     - The TCK reset passes a two-stage synchronizer on assertion and
+       release. Capture-DR comes three edges after Test-Logic-Reset at the
+       earliest, so the delay never meets a scan.
+     - unit-tap (``idcode_after_one_tlr_edge``), assertions
+       ``a_tck_rst_*`` of ``cmb_tap_access``, test-access
+   * - RR-4
+     - ``i_rst_n`` and ``i_por_n`` were combined by an AND in front of one
+       synchronizer into TCK, which can glitch when one pin rises as the
+       other falls.
+     - medium
+     - Each pin has its own synchronizer, and the TCK side combines them
+       after it.
+     - proof ``bridge``, assertions ``a_pins_seen_*`` and
+       ``a_por_seen_low`` of ``cmb_bridge_tck``, test-access
+   * - RR-5
+     - A REGACC capture while the core was in reset showed
+       ``core_reset`` = 0 unless a command had been refused.
+     - medium
+     - The capture shows ``core_reset`` = 1 while either reset pin is low,
+       added to the stored response.
+     - unit-tap (``status_poll_in_core_reset``), test-access
+       (``tap_core_reset_bit``)
+   * - RR-6
+     - A refused or failed APB write returned the last read data of either
+       host on ``o_prdata``, and so did a transfer open when a core reset
+       arrived.
+     - medium
+     - ``o_prdata`` is 0 except in the ``o_pready`` cycle of a good read.
+     - unit-ctrl, test-access (``apb_refusals``, ``apb_rst_open``,
+       ``apb_por_open``)
+   * - RR-7
+     - The APB slave's record that an access phase met a core reset was not
+       cleared when a second reset began in the cycle after the PSLVERR, or
+       when the master dropped the transfer inside the reset. The next
+       transfer set up inside the reset was then refused.
+     - medium
+     - The record ends with the access phase that met the reset, also inside
+       the reset.
+     - unit-ctrl

@@ -547,7 +547,9 @@ synchronizer.
 
 "Functional" means that the test/functional mux is in its reset position, so
 the output equals the matching functional input (``o_mem_ce = i_fn_ce`` and so
-on). Only the mux is in series on the functional path.
+on), except that the bits above an instance's address and data width are 0 as
+given under "Memory port packing". Only the mux and that mask are in series on
+the functional path.
 
 Parameters of ``cmb_top`` are ``HAS_REPAIR``, ``HAS_DIAG``, ``HAS_ROM``,
 ``HAS_APB`` and ``IDCODE`` (default 0x0C3B5001).
@@ -586,18 +588,25 @@ of ``i_clk``. ``i_trst_n`` clears the TAP controller state and the instruction
 register asynchronously, without a clock and without a release synchronizer,
 as IEEE 1149.1 requires for TRST, and so does the falling-edge TDO stage.
 These are the only registers with an asynchronous reset. The other TCK
-registers, including the TCK side of the bridge, reset synchronously from
-``i_trst_n`` through a synchronizer and on every TCK edge while the
-controller is in Test-Logic-Reset. The three bridge synchronizers (request
-into the core, acknowledge and core reset into TCK) have no reset, so that a
-side leaving reset sees the true level of the other side. They become known
-two clocks after reset with their clock running.
+registers, including the TCK side of the bridge, reset synchronously while
+``i_trst_n`` is low or the controller is in Test-Logic-Reset. That condition
+passes through a two-stage TCK synchronizer on assertion as well as on
+release, so a register resets at a rising TCK edge if and only if the
+condition held two rising edges earlier. Capture-DR comes three edges after
+Test-Logic-Reset at the earliest, so the delay never meets a scan. The four
+bridge synchronizers (request into the core, and acknowledge, ``i_rst_n``
+and ``i_por_n`` into TCK) have no reset, so that a side leaving reset sees
+the true level of the other side. The TCK side combines the two reset pins
+only after their synchronizers. The synchronizers become known two clocks
+after reset with their clock running.
 
 At power-up, ``i_trst_n`` must be low for at least four rising edges of TCK,
 with TCK running, before ``i_rst_n`` and ``i_por_n`` are released. The TCK
 side of the bridge resets only on TCK edges, and its request level reaches the
 core through a synchronizer. A core that leaves reset earlier can sample a
-request level that is not yet defined.
+request level that is not yet defined. The TCK reset synchronizer has no reset
+of its own, so the TCK registers outside the controller take their reset
+values at the third rising TCK edge with ``i_trst_n`` low.
 
 .. list-table:: What each reset does alone
    :header-rows: 1
@@ -645,7 +654,12 @@ One register file serves both hosts. It performs at most one access per
 cycle. When the TAP bridge and APB request in the same cycle, the one that
 was not served last goes first and the other follows in the next cycle (after
 reset the TAP goes first), so neither can starve. A write takes effect before
-any access served in a later cycle.
+any access served in a later cycle. A write is accepted in the cycle after
+the one in which it is served, the first cycle from which its effect is seen
+(for APB the cycle in which ``o_pready`` is high). Every cycle count in this
+document that starts from an accepted write counts from that cycle. A read
+returns the value that the register holds in the cycle in which it is
+served.
 
 An access either completes or is refused with an error. A refused write
 changes nothing. An access is refused when:
@@ -657,8 +671,9 @@ changes nothing. An access is refused when:
   ``UCODE_HI``, ``BYTE_MASK``, ``ROM_SEL``, ``MISR_POLY``, ``ROM_EXP``,
   ``CTRL.START``)
 * it writes ``CTRL.RESUME`` while the run is not stopped
-* it writes ``CTRL``, ``CHAIN_CTRL`` or ``FUSE_CMD`` with more than one bit
-  set
+* it writes ``CTRL`` with more than one of bits 2:0 set, or ``CHAIN_CTRL``
+  or ``FUSE_CMD`` with more than one of bits 3:0 set (the other bits of these
+  registers are ignored)
 * it is a command that the sections below list as refused in the current
   state
 
@@ -671,17 +686,25 @@ APB slave
 
 The slave follows APB4. ``i_paddr[11:2]`` is the word address. ``o_prdata``
 is valid in the cycle in which ``o_pready`` is high and is 0 for writes and
-refused reads. ``o_pslverr`` is high for a refused access and for a write
-with ``i_pstrb`` other than 0xF (nothing is written). A transfer waits at most
-two cycles in the access phase while the core is out of reset, because the
-arbiter makes it lose to the TAP at most once. No master is granted while the
-core is in reset, and ``o_pready`` stays low. A transfer whose access phase is
-already open when the core reset arrives completes after the reset with
-``o_pslverr`` high and is not performed, because the reset may have met it
-after the register had already taken it. A transfer whose access phase opens
-inside the reset, including the two cycles in which the reset synchronizer
-still holds the core, waits and is performed normally once the core is out of
-reset. Only ``i_por_n`` clears the slave's record of which case applies.
+refused reads. The register file serves a transfer in the cycle before
+``o_pready`` is high, so a write is seen from the cycle in which ``o_pready``
+is high. ``o_pslverr`` is high for a refused access and for a write with
+``i_pstrb`` other than 0xF (nothing is written). A transfer has one wait state
+when the TAP does not compete, and at most two while the core is out of reset,
+because the arbiter makes it lose to the TAP at most once.
+
+No master is granted while the core is in reset, and ``o_pready`` stays low.
+A transfer whose access phase is already open when ``i_rst_n`` falls completes
+after the reset with ``o_pslverr`` high and is not performed, because the
+reset may have met it after the register had already taken it. A transfer
+whose access phase opens inside the reset, including the two cycles in which
+the reset synchronizer still holds the core, waits and is performed normally
+once the core is out of reset. ``i_por_n`` clears the slave's record of which
+case applies, so a transfer open when ``i_por_n`` falls is treated as one that
+opens inside the reset. The record ends with the access phase that met the
+reset, also inside the reset, so a transfer set up inside a reset is performed
+even where the master dropped the earlier one or a second reset began in the
+cycle after its PSLVERR.
 
 TAP
 ---
@@ -774,10 +797,21 @@ is waiting for its response. Such a command is dropped, and the next capture
 shows ``pending`` = 1. A command taken while the acknowledge of the previous
 request is still high is held and launched once the acknowledge falls. The
 request rises one TCK after the command is stored, so the command is stable a
-full TCK before the core samples it. While ``done`` = 0 the ``error`` and ``rdata``
-fields are 0. If the synchronized core reset is active at Update-DR, nothing
-is launched and the response is ``done`` = 1, ``core_reset`` = 1,
-``error`` = 1, ``rdata`` = 0.
+full TCK before the core samples it. While ``done`` = 0 the ``error`` and
+``rdata`` fields are 0. If the synchronized core reset is active at
+Update-DR, nothing is launched and the response is ``done`` = 1,
+``core_reset`` = 1, ``error`` = 1, ``rdata`` = 0.
+
+The TCK side sees ``i_rst_n`` and ``i_por_n`` through two-stage synchronizers
+of their own, so it acts on the pin levels of two rising TCK edges earlier. A
+capture shows ``core_reset`` = 1 when either pin was low at the rising edge
+that entered Select-DR-Scan, and a command is refused when either pin was low
+at the rising edge that entered Update-DR. A pin that changes within one TCK
+period of that edge can be seen either way. Because a TCK period is at least
+nine ``i_clk`` periods, a capture with ``core_reset`` = 0 never comes while
+the core reset synchronizer still holds the core. While the core is in reset,
+``core_reset`` is added to the stored response and nothing else changes, so
+the first capture after the reset shows the stored response as it was before.
 
 Host timing rules
 ~~~~~~~~~~~~~~~~~
@@ -911,7 +945,11 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``PC``
      - RO
      - 0
-     - [5:0] program counter, [10:8] loop stack depth (0 to 4)
+     - [5:0] entry of the instruction being executed (the ROM entry in a
+       built-in run), [10:8] loop stack depth (0 to 4). After a run both
+       keep the values with which it ended (the END entry, or the entry at
+       which an ABORT or an error stopped it, which reads 0 after a program
+       counter range error) until the next START clears them.
    * - 0x011
      - ``STEPS``
      - RO
@@ -947,8 +985,9 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - ``LOG_TOTAL``
      - RO
      - 0
-     - [31:0] records logged since START, including those released by
-       RESUME, saturating
+     - [31:0] records logged in the current pass (since START, or since
+       the retest pass began), including those released by RESUME,
+       saturating
    * - 0x060
      - ``RA_STATUS``
      - RO
@@ -1998,13 +2037,13 @@ chain and change neither the window nor any segment. Commands of the fuse
 controller and the retest hand-over never change the window or
 ``CHAIN_INST``.
 
-``CHAIN_STATUS.busy`` rises in the cycle after a command is accepted. It falls
+``CHAIN_STATUS.busy`` rises in the cycle in which a command is accepted. It falls
 once every segment, and for UPDATE every wrapper, has acted on the command, so
 a START or fuse command accepted after that sees the result. The block
 guarantees the bounds below, which the tests check. The design itself keeps
 busy high for the exact number of cycles given beside each bound. Counted from
 the cycle a in which the ``CHAIN_CTRL`` write is accepted, busy is high from
-cycle a + 1, so a SHIFT keeps it high up to cycle a + ``CHAIN_LEN`` + 5.
+cycle a, so a SHIFT keeps it high up to cycle a + ``CHAIN_LEN`` + 4.
 
 .. list-table:: Busy cycles, exact and (bound)
    :header-rows: 1
@@ -2027,13 +2066,13 @@ cycle a + 1, so a SHIFT keeps it high up to cycle a + ``CHAIN_LEN`` + 5.
 
 The other events of a command fall in these cycles:
 
-* UPDATE changes ``o_mem_repair`` of every instance in cycle a + 5. The bound
+* UPDATE changes ``o_mem_repair`` of every instance in cycle a + 4. The bound
   is 8 cycles after acceptance.
 * CAPTURE sets ``CHAIN_STATUS.valid`` and ``CHAIN_STATUS.captured``, and
-  UPDATE clears ``CHAIN_STATUS.captured``, in cycle a + 2, while busy is still
+  UPDATE clears ``CHAIN_STATUS.captured``, in cycle a + 1, while busy is still
   high.
 * A SHIFT with ``CHAIN_INST`` below ``NUM_INST`` writes the three window
-  words together in cycle a + stop + 5, where stop is the chain position at
+  words together in cycle a + stop + 4, where stop is the chain position at
   which the segment of ``CHAIN_INST`` ends (the sum of L\ :sub:`j` over the
   instances j up to ``CHAIN_INST``). Because stop is at most ``CHAIN_LEN``,
   this is always before busy falls. REPLACE leaves the window as it is.
@@ -2139,42 +2178,81 @@ pass verdicts go to ``RA_VERDICT``, the retest pass verdicts to
 retest pass. ``done`` rises after the retest pass, and ``RA_STATUS.valid``
 refers to the retest analysis.
 
-Between the passes ``STATUS.busy`` stays 1 and the hand-over runs in these
-steps:
+Between the passes ``STATUS.busy`` stays 1 and the hand-over runs in the
+steps below. Cycle v is the first cycle in which ``RA_STATUS.valid`` reads 1
+after the test pass has drained, and the capture is given in cycle
+c = v + 2. A capture or update given in a cycle acts as the matching chain
+command accepted in that cycle.
 
-1. After the test pass has drained, the run waits until ``RA_STATUS.valid``
-   rises for the test analysis.
-2. The segments are loaded as by CAPTURE, which takes the merged word of
-   every instance whose test verdict is clean or repairable.
-3. In the cycle after the capture is given, the update is given as by
-   UPDATE. It follows the capture through the fan-out tree, so it reaches
-   the segments one cycle after the capture and applies the captured words.
-4. The retest pass starts 5 cycles after the update is given, once every
-   wrapper holds its new word. ``RETEST_VERDICT`` reads "not run", ``RA_STATUS.valid``
-   clears and ``RA_STATUS[2]`` is set.
+.. list-table:: Hand-over cycles
+   :header-rows: 1
 
-Steps 2 and 3 each stay within the bound of the matching command.
-``CHAIN_STATUS.busy`` is 1 from step 2 until the retest pass starts. After
-that ``CHAIN_STATUS.captured`` is 0 again and ``CHAIN_STATUS.valid`` is 1.
-``RA_STATUS[2]`` is cleared at START, so a retest run that ends before its
-retest pass leaves it at 0.
+   * - Cycle
+     - Step
+     - Seen at the registers and pins
+   * - v + 1
+     - The hand-over starts.
+     - ``CHAIN_STATUS.busy`` reads 1 from this cycle.
+   * - c
+     - Capture given. Every instance whose test verdict is clean or
+       repairable takes its merged word, and every other instance takes its
+       applied word.
+     - ``CHAIN_STATUS.captured`` and ``CHAIN_STATUS.valid`` read 1 from
+       c + 1.
+   * - c + 1
+     - Update given. It applies the captured words.
+     - ``CHAIN_STATUS.captured`` reads 0 from c + 2. ``o_mem_repair`` of
+       every instance changes in c + 5.
+   * - c + 7
+     - Retest pass start.
+     - ``CHAIN_STATUS.busy`` reads 0 from this cycle. From c + 8
+       ``RA_STATUS`` reads 0x4 (``valid`` 0, bit 2 set), and ``INST_FAIL``
+       and the log read 0. ``FAIL_COUNT`` clears with the clear slot, as
+       after START.
 
-An ABORT ends the wait, and the retest pass does not start. No step starts in
-or after the cycle in which the ABORT write is accepted, and a step that
-started earlier completes. The applied repair is therefore either the one
-from before the run or the captured one, for every instance alike, and
-``o_mem_repair`` changes no later than 8 cycles after the ABORT write is
-accepted. A capture
-that was made but not applied stays in the segments with
-``CHAIN_STATUS.captured`` and ``CHAIN_STATUS.valid`` set. ``done`` can rise
-before a step in progress has finished, and ``CHAIN_STATUS.busy`` stays high
-until it has. The run ends with
-``aborted`` = 1, ``RA_VERDICT`` keeps the test pass verdicts and
-``RETEST_VERDICT`` reads "not run". As after any aborted run,
-``RA_STATUS.valid`` stays 0 until the next START, so PROGRAM is refused and a
-CAPTURE takes the applied word of every instance. ``INST_FAIL`` and
-``STATUS.fail`` describe the test pass. A core reset in the wait ends the run
-as described in `Resets in mid-operation`_.
+``RA_STATUS.valid`` reads 1 from v to c + 7, and ``RETEST_VERDICT`` reads
+"not run" until the retest analysis ends. ``RA_STATUS[2]`` is cleared at
+START, so a retest run that ends before its retest pass leaves it at 0.
+
+An ABORT ends the wait. No step is given after the cycle in which the ABORT
+is accepted, and a step given in or before that cycle completes. An update
+given in the accepted cycle itself is therefore applied. The run ends as
+listed below for each cycle of the ABORT. The table gives ``CHAIN_STATUS``
+after its ``busy`` has fallen, because ``done`` can rise before a step in
+progress has finished.
+
+.. list-table:: ABORT during the hand-over
+   :header-rows: 1
+
+   * - ABORT accepted
+     - Outcome
+     - ``CHAIN_STATUS``
+   * - Before c
+     - Nothing is captured or applied.
+     - Unchanged by the run
+   * - In c
+     - The capture is made and not applied. It stays in the segments.
+     - 0xC (``captured``, ``valid``)
+   * - From c + 1 to c + 6
+     - The capture is made and applied, and the retest pass does not start.
+     - 0x8 (``valid``)
+   * - In c + 7 or later
+     - The retest pass has started, and the ABORT ends it.
+     - 0x8 (``valid``)
+
+The applied repair is therefore either the one from before the run or the
+captured one, for every instance alike. If it changes, ``o_mem_repair``
+changes in cycle c + 5, at most 4 cycles after the ABORT is accepted.
+
+The aborted run ends with ``aborted`` = 1, ``RA_VERDICT`` keeps the test
+pass verdicts and ``RETEST_VERDICT`` reads "not run". As after any aborted
+run, ``RA_STATUS.valid`` stays 0 until the next START, so PROGRAM is refused
+and a CAPTURE takes the applied word of every instance. When the ABORT is
+accepted before c + 7, ``INST_FAIL``, ``FAIL_COUNT``, the log and
+``STATUS.fail`` describe the test pass and ``RA_STATUS`` reads 0. From
+c + 7 on they describe the retest pass up to the ABORT, and ``RA_STATUS``
+reads 0x4. A core reset in the wait ends the run as described in
+`Resets in mid-operation`_.
 
 A retest run with ``INST_SEL`` = 0 ends with error 6 before any pass, so
 nothing is captured or applied.
@@ -2197,8 +2275,10 @@ read 0 when blank, and a programmed bit reads 1.
 * ``o_fuse_sense`` and ``o_fuse_pgm`` are never high together, and both are
   low for at least one cycle between operations.
 
-Each operation takes its length from ``FUSE_SENSE`` or ``FUSE_PULSE`` as it
-starts, so a write to them while busy takes effect from the next operation.
+Each operation takes its length from ``FUSE_SENSE`` or ``FUSE_PULSE`` as they
+stand in the cycle before its strobe or pulse rises, so a write to them while
+busy takes effect from the next operation. A write seen from the cycle in
+which a strobe or pulse rises reaches only the operations after it.
 The outputs are gated with core reset, so a pulse in progress drops in the
 cycle in which the reset arrives and the port stays at 0 until it ends.
 
@@ -2372,9 +2452,9 @@ the record's word, and pauses while the record's four words are programmed.
 After the last record the rotation completes, and the CRC and commit words
 follow. A verify failure in a record still lets the rotation complete before
 the command ends. With N records the rotation adds at most ``CHAIN_LEN`` +
-4N + 8 cycles to the time spent on the fuse macro. PROGRAM leaves the captured words in the chain without
-applying them, and a PROGRAM that ends in steps 1 to 3 leaves the chain as it
-was.
+4N + 8 cycles to the time spent on the fuse macro. PROGRAM leaves the
+captured words in the chain without applying them, and a PROGRAM that ends in
+steps 1 to 3 leaves the chain as it was.
 
 Each word is read before its pulses, and a word that is not blank then ends
 the command with "verify failed" without a pulse. Only target bits that read
@@ -2429,7 +2509,7 @@ A write to ``FUSE_CMD`` with more than one of bits 3:0 set is refused. Bits
 31:4 are ignored, and a write of 0 does nothing and is not refused. The
 timing, retry and address registers can be written while busy.
 
-``FUSE_STATUS.busy`` (and ``STATUS.fuse_busy``) rises in the cycle after a
+``FUSE_STATUS.busy`` (and ``STATUS.fuse_busy``) rises in the cycle in which a
 command is accepted and is high whenever the load-pending flag is set. It
 falls in the cycle in which ``IRQ_STATUS.fuse`` is set.
 
@@ -2707,8 +2787,9 @@ Bridge
        the request low and starts the new one.
      - The new request's response
 
-A request is therefore performed at most once, and a request that met a reset
-says so. A host that sees ``met_reset`` reads the register again to learn
+A capture taken while the core is in reset also shows ``core_reset`` = 1, in
+addition to the response given in the table. A request is therefore performed
+at most once, and a request that met a reset says so. A host that sees ``met_reset`` reads the register again to learn
 whether a write took effect.
 
 TAP asynchronous reset
@@ -2815,16 +2896,18 @@ outcome. "Busy" means ``STATUS.busy``.
      - Returns the old or the new window, because SHIFT writes all three
        words in one cycle.
    * - ABORT during the retest hand-over
-     - No capture or update starts from the cycle of the ABORT, and one
-       already started completes. See `Retest`_.
+     - No capture or update is given after the cycle in which the ABORT is
+       accepted, and one given in or before that cycle completes. See
+       `Retest`_.
    * - LOAD while the search of the last run still runs
      - Performed. The search result is not affected.
    * - ``IRQ_STATUS`` clear in the same cycle as a set event
      - The bit stays set.
    * - APB transfer when core reset falls on it
-     - An access phase already open when the reset arrives is held with
+     - An access phase already open when ``i_rst_n`` falls is held with
        ``o_pready`` low, then completed with ``o_pslverr`` and not performed.
-       One that opens inside the reset is performed after it.
+       One that opens inside the reset, or is open when ``i_por_n`` falls, is
+       performed after it.
    * - Access in the first cycle after ``i_rst_n`` ends
      - The reset synchronizer holds the core in reset for two more cycles.
        An APB transfer that starts in those cycles waits with ``o_pready``

@@ -8,39 +8,36 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` has not completed after two layout runs. The layout top maps to
-  101,710 cells, so the flow lays the block out unit by unit. The second run
-  used the sources before the last fixes to the collector (log read after
-  RESUME), the scheduler (test mode from the accepted START) and the register
-  file (ABORT in the last cycles of a run), each of which adds a gate or two
-  to its path. Its results are in the README. Eleven units are routed with no
-  DRC violation and no negative slack at WC or BC. What is left, with the
-  best figure of each:
+* ``make pnr`` has not completed on the sources of this release. The layout
+  top maps to 102,163 cells, so the flow lays the block out unit by unit. The
+  second run routed eleven units from older sources. The third run laid out
+  the sequencer, register file, collector and scheduler from the sources
+  before the last changes to the APB slave (setup capture), the TAP reset
+  synchronizer, the saturating counters and the retest clear slot. Each of
+  these changes adds at most a comparator or a flop to its unit, and the
+  synthesized tops meet timing with them (``make synth-default``,
+  ``make synth-pnr``). Its results are in the README. Every routed unit has
+  no DRC violation and no negative slack at WC or BC. The pin-bound small
+  units (fabric, APB slave) get a die sized by cell area only.
+* ``.ci/run`` times on this machine were taken while layout runs used four of
+  its eight cores. The 2-core figure in the README is from the release
+  candidate before the last fixes.
 
-  * ``cmb_sequencer`` was stopped in the first pass of detailed routing, at
-    90 % of the pass with 3,583 violations, after about an hour. After global
-    routing its worst setup slack at WC was +417.6 ps. The first run stopped
-    at 5,729 violations after the first pass.
-  * ``cmb_collector`` was stopped in the first pass of detailed routing, at
-    40 % with 1,369 violations. After global routing its worst setup slack
-    at WC was +0.5 ps, on the combinational register read from
-    ``i_reg_req`` to ``o_reg_rsp``, which the unit's own input and output
-    delays leave almost no time for. The read after RESUME now adds a gate to
-    that path, so it must be registered or its unit constraints split before
-    the unit can pass.
-  * ``cmb_regfile`` and ``cmb_wrapper_7`` had not finished when the figures
-    were taken.
-  * ``scripts/pnr_report.py`` fails ``cmb_tap_access`` because
-    ``scripts/pnr_timing.tcl`` misses the ``o_tdo_en`` output path launched on
-    the falling edge of TCK. The flow's final report gives it +3,727.9 ps,
-    while the per-corner script gives +4,114.1 ps for TCK at WC.
-  * The pin-bound small units (fabric, APB slave) get a die sized by cell
-    area only. The fabric's first routing pass left 398 violations, which the
-    later passes cleared.
-* ``.ci/run`` was timed on this 8-core machine only, while three layout runs
-  used most of its cores: 44 minutes and 153.7 CPU minutes, against 30
-  minutes on 8 cores. Its time on 2 cores (target 100 minutes) was not
-  measured. At the CPU time of that run it cannot be less than 77 minutes.
+Timing
+======
+
+* The register access path (APB slave or TAP bridge, arbiter, register file
+  decode, the unit that owns the register and back) and the hold and done
+  paths between the wrappers, the fabric and the sequencer each cross several
+  units in one cycle. ``make pnr`` times each unit alone against the port
+  budgets of ``syn/constraints.sdc``, so these paths are timed whole only in
+  the synthesized tops, before placement. No routed figure exists for them.
+* ``syn/constraints.sdc`` makes ``i_clk`` and TCK asynchronous groups, which
+  cuts every path between them. The bridge holds its command and response
+  stable for at least a TCK period before the request or acknowledge level
+  passes its synchronizer, so the payload needs no tighter bound, but no
+  maximum delay constrains the skew of the payload wires against the level.
+  A routed layout of the whole block would need one.
 
 Gate level
 ==========
@@ -70,13 +67,12 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* A few statements of the specification have no test. These are a write to
-  ``FUSE_PULSE`` while PROGRAM runs, which takes effect from the next pulse,
-  the live ``PC`` register with its loop depth during a run, and data bits
-  above an instance's width on ``i_mem_rdata`` at the top level. The unit
-  benches of the wrapper and the analysis drive such bits, but the harness
-  memories never do. The 32-bit saturation of ``STEPS``, ``RUN_CYCLES`` and
-  ``LOG_TOTAL`` cannot be reached in simulation.
+* An ABORT accepted in the cycle right after a START leaves every
+  ``FAIL_COUNT`` at the previous run's value, while ``INST_FAIL`` and the log
+  clear. The run's first slot, which clears the counters, is not sent after
+  such an ABORT. Only two hosts writing in consecutive cycles can reach this
+  cycle, because one APB host needs at least two cycles per transfer. The
+  unit bench of the sequencer (``abort_at_1``) checks that no slot follows.
 
 Mutants
 =======

@@ -37,7 +37,10 @@ each other. It contains:
 * a remote_bitbang server on 127.0.0.1 with bounded run time, used by the
   OpenOCD test
 * one behavioral memory per SRAM port and a ROM model with full-width data
-  and injectable faults (flipped bit, stuck data bit, decoder alias).
+  and injectable faults (flipped bit, stuck data bit, decoder alias)
+* a switch (``Harness::high_bits``, off by default) that drives random bits
+  or all ones on the bits of ``i_mem_rdata`` and ``i_rom_rdata`` at or above
+  each instance's and ROM's width in every cycle.
 
 ``Harness::reset_all`` waits for the power-on repair load to end, because
 START is refused while it runs. Assertions can fire in the first two cycles
@@ -122,18 +125,20 @@ Suites
        dropped second command, odd access counts followed by Test-Logic-Reset,
        TRST or a core reset alone, both resets together, TRST with TCK
        stopped in Shift-DR, an access in the first TCK after each reset, core
-       reset with a request in flight, and a random sweep that checks no
-       access is invented or repeated. Run at a fixed and a random clock
-       phase.
+       reset with a request in flight, status polls while either reset pin is
+       low, a command refused during a core reset, the shortest path from one
+       Test-Logic-Reset edge to an IDCODE capture, and a random sweep that
+       checks no access is invented or repeated. Run at a fixed and a random
+       clock phase.
      - default
    * - unit-seq
      - every instruction class and op kind, nested loops to depth 4, hammer,
        pauses including a 2^32 - 1 count checked through the counter, every
        error code, per-group budget and LFSR, abort and restart with the same
-       slot stream and cycle count, ABORT in every cycle of a run with an empty
-       selection and in the drain after an error, random hold with the stream checked after
-       removing held cycles, element-boundary gaps, the ROM listing, March C-
-       cycle count on 4,096 words
+       slot stream and cycle count, ABORT in every cycle of a run with an
+       empty selection and in the drain after an error, random hold with the
+       stream checked after removing held cycles, element-boundary gaps, the
+       ROM listing, March C- cycle count on 4,096 words
      - default, max
    * - unit-ctrl
      - register file arbitration and refusals, APB, scheduler groups against
@@ -473,11 +478,21 @@ Suites of the option units
        its long chain.
      - default, max
    * - test-retest-abort
-     - ABORT written in every cycle from the end of the test pass to the start
-       of the retest pass, with the applied repair, verdicts and chain status
-       after each run. ABORT in every cycle of a run with ``INST_SEL`` = 0,
-       with STATUS read in every cycle after it, and a retest run with
-       ``INST_SEL`` = 0.
+     - a repair-and-retest run on two instances with stuck cells, first
+       without ABORT and with one register read per run, so that
+       ``RA_STATUS``, ``CHAIN_STATUS``, ``INST_FAIL`` and ``LOG_COUNT`` are
+       read in every cycle from before v to past c + 8 and checked against the
+       hand-over cycles of the specification, with ``o_mem_repair`` changing
+       in c + 5. ABORT is then accepted in every cycle from four cycles before
+       the end of the test pass to four cycles after the first access of the
+       retest pass. Each outcome is checked against its row of the ABORT
+       table, with the chain status after busy falls, the segments and the
+       applied repair with the cycle of its change, and ``RA_STATUS``, the
+       verdicts, ``INST_FAIL``, ``FAIL_COUNT``, the log records, STATUS,
+       ``IRQ_STATUS`` and ``RUN_CYCLES`` exactly. The cycles from the ABORT to
+       done are printed as open. ABORT in every cycle of a run with
+       ``INST_SEL`` = 0, with STATUS read in every cycle after it, and a
+       retest run with ``INST_SEL`` = 0.
      - default
    * - test-fuse-image
      - the independent codec and CRC against the specification's example
@@ -536,6 +551,44 @@ Suites of the option units
        with more than one bit, and the default build's instance table,
        scramble maps and ``CHAIN_LEN`` against the specification's table
      - default
+   * - test-audit-ops
+     - writes with every partial PSTRB to the command and read-write
+       registers, refused with nothing started or written, reads with PSTRB 0,
+       PPROT and PADDR bits 1:0 ignored (a START at byte address 0x00B). Host
+       writes of ``CHAIN_INST`` and each window word aimed across a REPLACE
+       rotation, and writes and commands right behind CAPTURE and UPDATE, with
+       every segment checked against the chain model. ``CHAIN_INST`` and the
+       window kept by LOAD, a retest run and PROGRAM. Every register after
+       power-up, ``i_rst_n`` and ``i_por_n`` with all writable registers
+       changed and all result registers set, and the ports under functional
+       traffic while each reset is low. ``o_test_mode`` over two groups, stops,
+       a retest run, an error and an ABORT, with functional writes driven into
+       every port in test mode. All 1,024 word addresses read, writes to every
+       hole. The fail log of a retest run in count and stop mode, with
+       ``LOG_TOTAL`` counting the retest pass's records released by RESUME.
+       An element of eight operations and nested loops logged against the
+       model, with the tag iteration wrapping past 255. Budget 0 and an
+       unselected overweight instance. Load attempts saturating at 15. TMS
+       patterns on a running TCK while ``i_trst_n`` is low, which the TAP must
+       ignore.
+
+       Command writes with reserved bits over both hosts. START, ABORT and
+       RESUME (at two stops) with bits above 2 set act as the command, and an
+       ABORT with such bits while idle does nothing. The four chain commands
+       and LOAD, READ and RECOVER with bits above 3 set act as well, checked
+       against the chain and fuse models. Writes with two or more of the
+       command bits set are refused idle, busy and stopped, and a status read
+       right behind each shows that nothing started. Functional traffic with address bits above each
+       instance's ``aw`` and data and mask bits above its width, with no run
+       and beside a March C- on two instances: ``o_mem_addr``,
+       ``o_mem_wdata`` and ``o_mem_wmask`` of every instance out of test mode
+       equal the inputs within the widths in every cycle, and ``o_fn_rdata``
+       equals ``i_mem_rdata`` with random bits above the width. ``o_irq``
+       with i_clk held high while every data, APB, TAP, functional, memory,
+       ROM and fuse input changes, TCK toggles with ``i_trst_n`` low and the
+       core resets fall and rise, evaluated without an edge: low and high,
+       with ``IRQ_EN`` clear, set and partly set, idle, running and stopped.
+     - default
    * - test-meet
      - the pairs of the specification's table of requests that meet, with
        each request aimed at one cycle and one run per cycle. A TAP START or
@@ -556,6 +609,66 @@ Suites of the option units
        retest hand-over, and the writes that a busy run lets through or
        refuses are checked once. A status read aimed at the same cycle tells
        whether each request met the busy state.
+     - default
+   * - test-pc-width
+     - the live ``PC`` read over APB and over the TAP in every pause of a
+       program that nests repeat and background loops to depth 4 and runs
+       the outer loop twice, in the second of two groups after the first
+       ended at END with frames on the stack, in the first pauses after an
+       ABORT, after each error stop (codes 2 to 5) and after a core reset at
+       depth 4, and in every element of the built-in set, of March C- and of
+       checkerboard. Each read must fall inside its pause, bounded by
+       RUN_CYCLES less the pause slots, or inside its element, taken from the
+       accesses on the memory port. After a run ``PC`` must hold the entry and
+       depth with which it ended: the END entry (depth 2 where END leaves two
+       frames, and the last END of the built-in set, March C- and
+       checkerboard), the pause in which an ABORT from either host landed,
+       the entry at which each error stopped the run with its depth, and
+       entry 0 after error 4. It reads 0 after a core reset, and 0 again a
+       few cycles after the next START, before the live values of that run.
+
+       March C- on every instance with random bits and with all ones on
+       ``i_mem_rdata`` above each instance's width, first clean and then with
+       a stuck-at cell on the top bit inside the width of each instance:
+       FAIL_COUNT, the log, RA_STATUS, the verdicts and the repair words equal
+       the model and the run without noise, with the same RUN_CYCLES. The ROM
+       signature with the same noise on ``i_rom_rdata`` equals the model's.
+       ``o_mem_wdata`` and ``o_mem_wmask`` above the width are checked on
+       every test write.
+     - default
+   * - test-fuse-timing
+     - ``FUSE_PULSE`` written over APB and over the TAP while a pulse of
+       PROGRAM runs, and ``FUSE_SENSE`` written over APB and over the TAP while
+       a strobe of LOAD runs and over APB in the read-back of a word in
+       PROGRAM. The operation in flight must keep the old length and every
+       later one must have the new length, and the write must be accepted and
+       read back at once. The length of every strobe and pulse is derived
+       from the cycle in which ``o_pready`` is high for an APB write, and
+       from a window bounded by APB reads of the register for a TAP write,
+       which no operation may start inside. APB writes of ``FUSE_PULSE`` are
+       also swept over the cycles around a pulse of PROGRAM, and of
+       ``FUSE_SENSE`` over the cycles around a strobe of LOAD. Each sweep
+       must see the write at least once from the cycle before the operation
+       rises, the cycle it rises, its last cycle, every gap cycle and the
+       rise of the next one.
+
+       Every strobe and pulse is recorded at the pins with the port rules
+       checked in every cycle, and the image, ``FUSE_STATUS``,
+       ``FUSE_IMAGE`` and the repair of a LOAD afterwards are checked
+       against the image model.
+     - default
+   * - test-access
+     - APB transfers with the wait state counted in every cycle, alone,
+       back to back and against the TAP, and every refusal of the
+       specification, with ``o_prdata`` checked to be 0 in every ``o_pready``
+       cycle that does not end a good read and every APB output 0 in core
+       reset and the two cycles after. Transfers set up around the end of each
+       reset and open when ``i_rst_n`` or ``i_por_n`` falls. The REGACC
+       ``core_reset`` bit while either reset pin is low and after both rise, a
+       command issued in reset, and TRST or five TMS ones during a pending
+       command. Seventeen patterns of ``i_rst_n`` and ``i_por_n`` pulses,
+       alone, together and overlapping, each followed by a read of 62
+       registers against their reset values.
      - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with
@@ -608,6 +721,7 @@ that.
        * at most two cycles without issue between two instructions
        * a run with an empty selection ends with error 6 and ``aborted`` = 0,
          whatever ABORT does
+       * ``STEPS`` stays at all ones until the next START
      - PDR, about 20 s
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
@@ -622,6 +736,8 @@ that.
        * records are streamed only from a segment whose header and commit
          word passed, each after its own instance, order and spare checks,
          with the word and instance that were read
+       * the segment and record counts of ``FUSE_IMAGE`` never fall within an
+         attempt, so they hold at all ones
      - k-induction of depth 2 (``smtbmc bitwuzla``), about 80 s
    * - chain
      - repair controller, chain controller, fan-out tree and three segments
@@ -674,7 +790,8 @@ that.
    * - collector
      - fail collector of three wrappers, log of 16 records
      - every fail popped once, log within 16 records, stop at the Nth
-       record, progress in count mode
+       record, progress in count mode, and ``LOG_OVERFLOW`` and
+       ``LOG_TOTAL`` never fall until the next pass, so they hold at all ones
      - k-induction of depth 4 (``smtbmc yices``), about 18 s
    * - bridge
      - TCK and core halves of the register bridge, TCK at most one sixth of
@@ -683,10 +800,11 @@ that.
        a response that claims no reset answers exactly the watched request
      - PDR, about 80 s
    * - fifo, regfile, fuse_port
-     - FIFO primitive of 5 entries, register file arbiter, fuse macro port
-       with lengths 1 to 8
+     - FIFO primitive of 5 entries, register file arbiter with START writes
+       and run ends at any time, fuse macro port with lengths 1 to 8
      - * FIFO order, count and flags
-       * one grant, no starvation, grant order
+       * one grant, no starvation, grant order, and ``RUN_CYCLES`` stays at
+         all ones until the next START
        * sense and program apart, exact pulses, one result per operation
      - PDR, a few seconds each
 
@@ -723,3 +841,11 @@ Abstractions and limits:
   controller's assertion ``a_capture_rule``.
 * The fabric proof checks the broadcast and return trees only. The scheduler
   that forms the group mask is tested by unit-ctrl.
+* A saturation property looks at one step of its counter. A counter that
+  grows by one stays at all ones, and a counter that can grow by more never
+  falls. The property needs no invariant, so PDR and induction prove it from
+  any count, including the all-ones values of ``RUN_CYCLES``, ``STEPS`` and
+  ``LOG_TOTAL`` that no simulation reaches. ``FAIL_COUNT`` and
+  ``FUSE_STATUS.attempts`` have no proof. Their saturation is reached in
+  unit-wrap and test-fuse-load, where the assertions ``a_count_saturates``
+  and ``a_attempts_saturates`` check it.
