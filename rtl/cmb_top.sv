@@ -769,6 +769,12 @@ module cmb_top
   ) |-> ##2 (o_test_mode == inst_sel))
   else $error("o_test_mode not up two cycles after START");
 
+  // The retest pass's clear slot goes out under an ABORT only if the first
+  // cycle of the pass is not held. The drained test pass leaves no fail to hold.
+  a_retest_start_free :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) pass_start && retest_pass |-> !hold)
+  else $error("retest pass start held, its clear slot would be lost under an ABORT");
+
   a_update_every_instance :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
     (repair_update == '0) || (repair_update == '1))

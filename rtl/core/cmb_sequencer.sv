@@ -555,11 +555,6 @@ module cmb_sequencer
     o_done_pulse && o_err_code == ERR_NO_INSTANCE |-> !o_aborted)
   else $error("run ended with error 6 and aborted");
 
-  a_retest_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_START && retest_pass_r |-> step)
-  else $error("retest pass start held, its clear slot would be lost under an ABORT");
-
   a_steps_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (steps_r == '1) && !(state_r == ST_IDLE && i_start) |=> (steps_r == '1))
