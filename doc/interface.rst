@@ -1202,7 +1202,10 @@ the verdicts return to "not run" and ``RA_STATUS.valid`` clears. ``STEPS``,
 the fail log with ``LOG_COUNT``, ``LOG_TOTAL`` and ``LOG_OVERFLOW``, the LFSR
 and the loop stack clear within 3 cycles, and every ``FAIL_COUNT`` register
 clears with the run's first slot, within 16 cycles. A read served in between
-can still show the previous run's value. A search still running from the
+can still show the previous run's value. An ABORT accepted in the cycle after
+the START ends the run before its first slot is sent, so every ``FAIL_COUNT``
+then keeps the previous run's value while ``INST_FAIL`` and the log are
+clear. A search still running from the
 previous run is dropped.
 
 The scheduler splits the selected instances into groups (see `Scheduler`_),

@@ -8,17 +8,18 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` has not completed on the sources of this release. The layout
-  top maps to 102,163 cells, so the flow lays the block out unit by unit. The
-  second run routed eleven units from older sources. The third run laid out
-  the sequencer, register file, collector and scheduler from the sources
-  before the last changes to the APB slave (setup capture), the TAP reset
-  synchronizer, the saturating counters and the retest clear slot. Each of
-  these changes adds at most a comparator or a flop to its unit, and the
-  synthesized tops meet timing with them (``make synth-default``,
-  ``make synth-pnr``). Its results are in the README. Every routed unit has
-  no DRC violation and no negative slack at WC or BC. The pin-bound small
-  units (fabric, APB slave) get a die sized by cell area only.
+* ``make pnr`` routes every unit of the pnr build with no DRC violation and
+  no negative slack, but the sequencer was laid out from the sources before
+  its last two changes (the saturating step count and the retest clear slot
+  under an ABORT), which add a comparator and a gate to it. Its layout takes
+  about two hours on two cores, and it was not run again. The synthesized
+  tops meet timing with both changes (``make synth-default``,
+  ``make synth-pnr``, sequencer endpoints at +1,006.0 ps in the default
+  build). The collector has the least setup slack of any unit, +28.0 ps at
+  WC, on its combinational register read from ``i_reg_req`` to
+  ``o_reg_rsp``, which its own port budgets leave little time for. The
+  pin-bound small units (fabric, APB slave) get a die sized by cell area
+  only.
 * ``.ci/run`` times on this machine were taken while layout runs used four of
   its eight cores. The 2-core figure in the README is from the release
   candidate before the last fixes.
@@ -67,12 +68,6 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* An ABORT accepted in the cycle right after a START leaves every
-  ``FAIL_COUNT`` at the previous run's value, while ``INST_FAIL`` and the log
-  clear. The run's first slot, which clears the counters, is not sent after
-  such an ABORT. Only two hosts writing in consecutive cycles can reach this
-  cycle, because one APB host needs at least two cycles per transfer. The
-  unit bench of the sequencer (``abort_at_1``) checks that no slot follows.
 
 Mutants
 =======
@@ -115,3 +110,10 @@ Limits of the specification
 * Assertions can fire in the first two cycles from random initial state,
   before the reset synchronizer output is known. The suites that check
   assertions count them from the end of the first reset.
+* An ABORT accepted in the cycle right after a START leaves every
+  ``FAIL_COUNT`` at the previous run's value, while ``INST_FAIL`` and the log
+  clear, because the counters clear with the run's first slot and the ABORT
+  ends the run before it is sent. Only two hosts writing in consecutive cycles
+  can reach this cycle, because one APB host needs at least three cycles per
+  transfer. The unit bench of the sequencer (``abort_at_1``) checks that no
+  slot follows such an ABORT.
