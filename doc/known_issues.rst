@@ -20,9 +20,13 @@ Checks not run yet
   ``o_reg_rsp``, which its own port budgets leave little time for. The
   pin-bound small units (fabric, APB slave) get a die sized by cell area
   only.
-* ``.ci/run`` times on this machine were taken while layout runs used four of
-  its eight cores. The 2-core figure in the README is from the release
-  candidate before the last fixes.
+* ``.ci/run`` was timed on two cores of this machine only (82 minutes, target
+  100), while layout and synthesis runs used the others. Its time on eight
+  cores (target 30 minutes) was last measured on the release candidate
+  (1,100 seconds). That run failed one check, the random bench of the
+  sequencer proof (sim-seq), on an assertion that was then moved to
+  ``cmb_top``. The bench and the suites it touches passed when run alone, but
+  the whole run was not repeated.
 
 Timing
 ======

@@ -1,7 +1,8 @@
 # Coesfeld-MBIST
 
-Version 1.0, the version field of the ID register (0x434D4210). The layout of every unit
-(`make pnr`), which the release needs, has not completed (see the layout section and
+Version 1.0, the version field of the ID register (0x434D4210). Every unit of the pnr build is
+laid out and routed with no DRC violation and no negative slack (`make pnr`). The sequencer's
+layout is from the sources before its last two changes (see the layout section and
 `doc/known_issues.rst`).
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
@@ -90,6 +91,10 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 | max | `rtl/cmb_max.f` | 32 SRAMs, one of them 64K x 144, 4 ROMs |
 | pnr | `rtl/cmb_pnr.f` | 8 SRAMs in the four shapes of the ASAP7 fakeram macros, without spares, and no ROM test. The layout top `cmb_pnr_top` carries the eight macros and is tested with behavioral models of them in `dv/tb/pnr`. |
 
+Each build's list names the common package and its own configuration package, then includes
+`rtl/cmb_units.f`, the one list of unit sources. That list is read with `-F`, so its paths are
+relative to `rtl/`.
+
 The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
 `HAS_ROM` and `HAS_APB` set to 0 by parameter override (variants `no-repair`, `no-diag`,
 `no-rom`, `no-apb`).
@@ -119,42 +124,46 @@ changed line reaches.
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
-use. The last run, from a fresh clone with an empty HOME on an 8-core machine that was also laying
-out three units of the pnr build, passed 4,089 checks and failed none. It took 44 minutes and
-153.7 CPU minutes (test 96.8, mutants 46.5, formal 7.2, lint and elab 3.0, coverage 0.2), and its
-disk use peaked 5.4 GB above the start. Its time on 2 cores was not measured (see the known
-issues).
+use. The last run, from a fresh clone with an empty HOME on two cores of this machine, took
+82 minutes and 150.6 CPU minutes (test 101.2, mutants 38.1, formal 8.2, lint and elab 2.9,
+coverage 0.2), and its disk use peaked 4.2 GB above the start. It passed 4,149 checks and failed
+one, the random Verilator bench of the sequencer proof (sim-seq), on an assertion that assumed
+the fabric's hold. That assertion now sits in `cmb_top`, where the fabric drives the hold, and
+sim-seq, unit-seq, test-top and test-retest-abort pass with it. The run before, on the release
+candidate, took 1,100 seconds on the 8-core CI machine.
 
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-101,710 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+102,163 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-The second layout run used the sources before the last fixes to the collector, scheduler and
-register file (see `doc/known_issues.rst`). Eleven units completed. Every one of them is routed with
-no DRC violation and no negative slack, and `scripts/pnr_report.py` passes ten of them. For the
-TAP access unit it stops on a disagreement between its two timing sources, because the per-corner
-script misses the `o_tdo_en` path launched on the falling edge of TCK (+3,727.9 ps in the flow's
-final report). The sequencer and the collector were stopped in their first pass of detailed routing,
-after about an hour each on a loaded machine, so that the other units could finish. The register
-file and wrapper 7 were still running when these figures were taken.
+Every unit is routed with no DRC violation and no negative slack at either corner, and
+`scripts/pnr_report.py` passes every one of them. The units marked 1.0 were laid out from the
+sources of this release, or from earlier sources whose synthesized logic is the same (only
+assertions and comments changed since). The sequencer was laid out from the sources before
+its counters saturated and before the retest pass kept its clear slot under an ABORT, which add
+a comparator and a gate. A layout of the sequencer takes about two hours on two cores.
 
-| unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
-|---|---|---|---|---|---|---|---|---|
-| cmb_scheduler | 1,348 | 177.5 | 42.6 % | +1,001.8 / +12.1 | +1,314.7 / +49.5 | 0 | 1,207, none unrouted | `make pnr-cmb_scheduler` |
-| cmb_tap_access | 1,265 | 176.7 | 44.0 % | +1,242.0 / +52.4 (TCK +4,114.1 / +944.7) | +1,418.2 / +33.8 (TCK +4,051.0 / +967.7) | 0 | 1,137, none unrouted | `make pnr-cmb_tap_access` |
-| cmb_apb_slave | 76 | 5.5 | 27.9 % | +711.6 / +96.7 | +803.5 / +57.6 | 0 | 131, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
-| cmb_fuse_ctrl | 8,441 | 1,124.4 | 41.6 % | +258.0 / +19.5 | +612.7 / +45.8 | 0 | 7,988, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
-| cmb_chain_ctrl | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
-| cmb_chain_tree | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
+| unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| cmb_sequencer | before 1.0 | 19,106 | 2,876.9 | 41.7 % | +443.4 / +23.0 | +685.6 / +45.3 | 0 | 17,994, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_scheduler | 1.0 | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_collector | 1.0 | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
+| cmb_regfile | 1.0 | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
+| cmb_tap_access | 1.0 | 1,265 | 177.0 | 44.0 % | +1,212.0 / +67.9 (TCK +3,727.8 / +66.2) | +1,404.1 / +34.0 (TCK +3,874.8 / +33.6) | 0 | 1,138, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | 1.0 | 433 | 47.7 | 58.0 % | +548.1 / +44.4 | +734.5 / +50.8 | 0 | 451, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | 1.0 | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | 1.0 | 8,280 | 1,103.5 | 41.7 % | +274.0 / +36.2 | +619.8 / +47.5 | 0 | 7,837, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | 1.0 | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | 1.0 | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | 1.0 | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | 1.0 | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | 1.0 | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | 1.0 | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | 1.0 | 9,306 | 1,277.4 | 42.8 % | +600.5 / +28.4 | +758.9 / +27.4 | 0 | 9,034, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
@@ -182,12 +191,12 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass | `make formal` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass (sim-seq run alone after its last change) | `make formal` |
 | mutant table, 50 active rows of 58 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (695 of 702), 97.3 % of branch points (757 of 778), 18 of 18 cover points hit | `make coverage` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (697 of 704), 96.8 % of branch points (767 of 792), 18 of 18 cover points hit | `make coverage` |
 | hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error, every state reaches idle | `make model` |
-| default build after synthesis (157,381 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +515.5 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +745.0 ps, command tree +1,258.7 ps | `make synth-default` |
-| max build after synthesis (477,008 cells), the same slacks | 0 or more | setup +426.8 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +676.6 ps, command tree +1,039.6 ps | `make synth-max` |
-| layout top with its eight macros after synthesis (101,710 cells), the same slacks | 0 or more | setup +633.4 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| default build after synthesis (161,428 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,125.1 ps, command tree +1,226.7 ps | `make synth-default` |
+| max build after synthesis (478,652 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
+| layout top with its eight macros after synthesis (102,163 cells), the same slacks | 0 or more | setup +1,141.6 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
 | March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
