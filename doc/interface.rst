@@ -650,16 +650,44 @@ power-up, so a program must be loaded before the first run with
 Register access
 ===============
 
-One register file serves both hosts. It performs at most one access per
-cycle. When the TAP bridge and APB request in the same cycle, the one that
-was not served last goes first and the other follows in the next cycle (after
-reset the TAP goes first), so neither can starve. A write takes effect before
-any access served in a later cycle. A write is accepted in the cycle after
-the one in which it is served, the first cycle from which its effect is seen
-(for APB the cycle in which ``o_pready`` is high). Every cycle count in this
-document that starts from an accepted write counts from that cycle. A read
-returns the value that the register holds in the cycle in which it is
-served.
+One register file serves both hosts. Access is pipelined across the units
+that own registers: the register file itself, the collector (fail log), the
+repair controller (analysis and chain), the fuse controller, the ROM
+controller and, for ``FAIL_COUNT``, the wrappers. Each owner takes the access
+into a register, judges and performs it in the next cycle and answers from a
+register, so every owner sees an access at the same fixed latency.
+
+One access is in flight at a time. An access served in cycle s runs as
+follows, where R = 3 + 2 x ``FABRIC_LAT`` (5 in builds of up to 8 instances,
+7 in builds of up to 64):
+
+.. list-table:: Access served in cycle s
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - s
+     - Served: the arbiter picks the access.
+   * - s + 2
+     - Performed: every owner judges the access against its state in this
+       cycle. A read returns the value the register holds in this cycle,
+       except ``FAIL_COUNT``, which returns the count of cycle
+       s + 1 + ``FABRIC_LAT``.
+   * - s + 3
+     - A write is accepted: its effect is seen from this cycle. Every cycle
+       count in this document that starts from an accepted write counts
+       from this cycle.
+   * - s + R
+     - The response reaches the host (for APB the cycle in which
+       ``o_pready`` is high).
+
+The next access is served no earlier than cycle s + R, so the effects of a
+write, including the busy state of a run, a chain command or a fuse command,
+are seen by every owner before the next access is performed. Two commands
+from the two hosts therefore interlock in the order in which they are
+served. When the TAP bridge and APB both wait for service, the one that was
+not served last goes first and the other follows R cycles later (after reset
+the TAP goes first), so neither can starve.
 
 An access either completes or is refused with an error. A refused write
 changes nothing. An access is refused when:
@@ -686,12 +714,14 @@ APB slave
 
 The slave follows APB4. ``i_paddr[11:2]`` is the word address. ``o_prdata``
 is valid in the cycle in which ``o_pready`` is high and is 0 for writes and
-refused reads. The register file serves a transfer in the cycle before
-``o_pready`` is high, so a write is seen from the cycle in which ``o_pready``
-is high. ``o_pslverr`` is high for a refused access and for a write with
-``i_pstrb`` other than 0xF (nothing is written). A transfer has one wait state
-when the TAP does not compete, and at most two while the core is out of reset,
-because the arbiter makes it lose to the TAP at most once.
+refused reads. The register file serves a transfer at the earliest in the
+first cycle of its access phase, and ``o_pready`` is high R cycles after it
+is served (see `Register access`_), so a write is seen from R - 3 cycles
+before ``o_pready`` is high. ``o_pslverr`` is high for a refused access and
+for a write with ``i_pstrb`` other than 0xF (nothing is written). A transfer
+has R wait states when no TAP access is in flight or waiting, and at most 2R
+while the core is out of reset, because the arbiter makes it wait for one TAP
+access at most.
 
 No master is granted while the core is in reset, and ``o_pready`` stays low.
 A transfer whose access phase is already open when ``i_rst_n`` falls completes
@@ -1199,14 +1229,12 @@ the repair chain are idle. In the cycle it is accepted, ``done``, ``fail``,
 ``error``, ``err_code`` and ``aborted`` clear, ``busy`` rises,
 ``RUN_CYCLES`` restarts at 0 and ``INST_FAIL`` clears. With the repair option
 the verdicts return to "not run" and ``RA_STATUS.valid`` clears. ``STEPS``,
-the fail log with ``LOG_COUNT``, ``LOG_TOTAL`` and ``LOG_OVERFLOW``, the LFSR
-and the loop stack clear within 3 cycles, and every ``FAIL_COUNT`` register
-clears with the run's first slot, within 16 cycles. A read served in between
-can still show the previous run's value. An ABORT accepted in the cycle after
-the START ends the run before its first slot is sent, so every ``FAIL_COUNT``
-then keeps the previous run's value while ``INST_FAIL`` and the log are
-clear. A search still running from the
-previous run is dropped.
+the fail log with ``LOG_COUNT``, ``LOG_TOTAL`` and ``LOG_OVERFLOW``, the LFSR,
+the loop stack and every ``FAIL_COUNT`` register clear within
+1 + ``FABRIC_LAT`` cycles, before any later access is performed. Every result
+register of the run is therefore cleared by the accepted START itself, also
+when an ABORT follows at once, and results read after any run belong to that
+run. A search still running from the previous run is dropped.
 
 The scheduler splits the selected instances into groups (see `Scheduler`_),
 and each group runs the whole program in turn. A group starts like a run

@@ -446,11 +446,25 @@ package cmb_pkg;
     return (num_inst <= 8) ? 1 : ((num_inst <= 64) ? 2 : 3);
   endfunction
 
+  // PIPELINE CONSTANTS
+  // Slot issued at the root in cycle t: wrapper i_slot at t + FABRIC_LAT, per-slot
+  // fail flag out of the wrapper WRAP_FLAG_LAT cycles later, back at the root after
+  // RETURN_LAT more.
+  localparam int unsigned WRAP_FRONT_LAT = 3;  // receive, decode, stimulus
+  localparam int unsigned WRAP_CMP_LAT = 2;  // compare 1, compare 2
+  localparam int unsigned WRAP_FLAG_LAT = WRAP_FRONT_LAT + MAX_READ_LAT + WRAP_CMP_LAT;
+  localparam int unsigned RETURN_LAT = 2;
+
   // REGISTER BLOCK BUS
-  // The register file hands every access to the option blocks in the cycle it
-  // is granted. A block that maps the address answers hit in the same cycle,
-  // with err for a refused write and the read value. The block performs a write
-  // only when it answers hit without err.
+  // An access served in cycle s leaves the register file's request register in
+  // s + 1 as a one-cycle pulse. Every unit that owns registers takes it into
+  // its own request register with no logic in front (s + 2), judges and
+  // performs it in that cycle, and drives its answer from a response register
+  // in s + 3: hit when it maps the address, err for a refused write, and the
+  // read value. It performs a write only when it answers hit without err. At
+  // most one access is in flight, so a response register may hold its value
+  // until the next request.
+  localparam int unsigned REG_UNIT_LAT = 2;  // o_reg_req to o_reg_rsp of an owner unit
   typedef struct packed {
     logic                  valid;
     logic                  write;
@@ -466,7 +480,52 @@ package cmb_pkg;
 
   localparam reg_rsp_t REG_RSP_NONE = '0;
 
+  // FAIL COUNT READS
+  // The register file's count request leaves a register, reaches every wrapper
+  // through a registered fan-out of fabric_levels() registers, each wrapper
+  // answers from a register (its count when it is addressed and valid is set,
+  // else 0), and the answers return up a registered OR tree of fabric_levels()
+  // registers. clear (START accepted) clears the count of every wrapper.
+  typedef struct packed {
+    logic              valid;  // read of FAIL_COUNT[inst]
+    logic              clear;  // every wrapper clears its count
+    logic [INST_W-1:0] inst;
+  } cnt_req_t;
+
+  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt
+    return 2 * fabric_levels(num_inst) + 1;
+  endfunction
+
+  // FAIL RECORD RETURN
+  // The collector's pop and send vectors leave registers and reach the wrappers
+  // through a registered fan-out of fabric_levels() registers. A wrapper pops its
+  // head entry on pop, and on pop with send drives that entry from a register in
+  // the next cycle (0 otherwise). The entries return up a registered OR tree of
+  // fabric_levels() registers to the collector's one record input.
+  function automatic int unsigned record_lat(input int unsigned num_inst);  // o_pop to i_rec
+    return 2 * fabric_levels(num_inst) + 1;
+  endfunction
+
+  // HOLD WINDOW AND FIFO DEPTH
+  // W: slots that can still reach a fail FIFO after it decides to hold: the
+  // wrapper's hold register, the return tree, the root, the fabric and the
+  // wrapper pipeline. P: push to pop, the return tree, the collector's pop
+  // register and the pop fan-out. Every fail FIFO holds W + P entries.
+  function automatic int unsigned hold_window(input int unsigned num_inst);
+    return 1 + RETURN_LAT + 1 + fabric_levels(num_inst) + WRAP_FLAG_LAT;
+  endfunction
+
+  function automatic int unsigned push_pop_lat(input int unsigned num_inst);
+    return RETURN_LAT + 1 + fabric_levels(num_inst);
+  endfunction
+
+  function automatic int unsigned fail_fifo_depth(input int unsigned num_inst);
+    return hold_window(num_inst) + push_pop_lat(num_inst);
+  endfunction
+
   // FAIL CAPTURE
+  // Depth of the fail FIFOs before the registered return trees, kept only until
+  // every user takes fail_fifo_depth().
   localparam int unsigned FAIL_FIFO_DEPTH = 16;
   localparam int unsigned LOG_RECORDS = 16;
   localparam int unsigned LOG_WORDS = 8;
@@ -495,15 +554,6 @@ package cmb_pkg;
   localparam int unsigned FUSE_PROGRAM = 1;
   localparam int unsigned FUSE_RECOVER = 2;
   localparam int unsigned FUSE_READ = 3;
-
-  // PIPELINE CONSTANTS
-  // Slot issued at the root in cycle t: wrapper i_slot at t + FABRIC_LAT, per-slot
-  // fail flag out of the wrapper WRAP_FLAG_LAT cycles later, back at the root after
-  // RETURN_LAT more.
-  localparam int unsigned WRAP_FRONT_LAT = 3;  // receive, decode, stimulus
-  localparam int unsigned WRAP_CMP_LAT = 2;  // compare 1, compare 2
-  localparam int unsigned WRAP_FLAG_LAT = WRAP_FRONT_LAT + MAX_READ_LAT + WRAP_CMP_LAT;
-  localparam int unsigned RETURN_LAT = 2;
 
   /* verilator lint_on UNUSEDPARAM */
 
