@@ -23,7 +23,8 @@ module cmb_bridge_fv
   logic              init;
   logic              tck_pick;
   logic              clk_pick;
-  logic              tck_rst_n;
+  logic              trst_pin_n;
+  logic              tlr_n;
   logic              rst_pin_n;
   logic              por_pin_n;
   logic              core_rst_raw_n;
@@ -34,21 +35,34 @@ module cmb_bridge_fv
   logic [FREE_W-1:0] ack_free;
   logic              ack_err_in;
   logic              watch_pick;
+  logic              rst_stretch_r;
 
   assign init           = (i_stim[STIM_W-1:STIM_W-24] == '0);
   assign tck_pick       = !(i_stim[0] & i_stim[1]);
   assign clk_pick       = !i_stim[2];
-  assign tck_rst_n      = !init && (|i_stim[8:3]);
-  assign rst_pin_n      = !init && (|i_stim[14:9]);
+  assign trst_pin_n     = !init && (|{i_stim[43:40], i_stim[8:3]});
+  assign tlr_n          = !init && (|{i_stim[44], i_stim[39:34]});
+  assign rst_pin_n      = !init && (|i_stim[14:9]) && !rst_stretch_r;
   assign por_pin_n      = !init && (|i_stim[33:28]);
   assign core_rst_raw_n = rst_pin_n && por_pin_n;
-  assign cmd_valid      = i_stim[15];
   assign cmd_write      = i_stim[16];
   assign cmd_free       = i_stim[19:17];
   assign gnt_pick       = i_stim[20];
   assign ack_free       = i_stim[23:21];
   assign ack_err_in     = i_stim[24];
   assign watch_pick     = i_stim[25] & i_stim[26] & i_stim[27];
+
+  // A core reset that spans several TCK edges, rare with free pin bits alone.
+  // Any pin sequence stays reachable with the stretch left idle.
+  always_ff @(posedge i_clk) begin
+    if (init) begin
+      rst_stretch_r <= 1'b0;
+    end else if (rst_stretch_r) begin
+      rst_stretch_r <= |i_stim[48:45];
+    end else begin
+      rst_stretch_r <= &i_stim[51:45];
+    end
+  end
 
   // CLOCKS
   // Both clocks rise only with the global step, so the ghost below sees every
@@ -78,6 +92,33 @@ module cmb_bridge_fv
     end
   end
 
+  // TAP RESETS
+  // TRST falls between clock edges, where the global clock falls, and clears
+  // the TCK side at once. It rises with a TCK edge, as the reset synchronizer
+  // releases it, and any later edge is reachable through the free pin.
+  // Test-Logic-Reset is a synchronous reset of the TCK side.
+  // Both are read as data too, by the assertions and to keep commands out of
+  // either reset
+  /* verilator lint_off SYNCASYNCNET */
+  logic trst_pin_r;
+  logic trst_sync_r;
+  /* verilator lint_on SYNCASYNCNET */
+
+  always_ff @(negedge i_clk) begin
+    trst_pin_r <= trst_pin_n;
+  end
+
+  always_ff @(posedge tck or negedge trst_pin_r) begin
+    if (!trst_pin_r) begin
+      trst_sync_r <= 1'b0;
+    end else begin
+      trst_sync_r <= 1'b1;
+    end
+  end
+
+  // The controller gives no Update-DR while either reset holds the TCK side
+  assign cmd_valid = i_stim[15] && trst_sync_r && tlr_n;
+
   // COMMANDS
   // Bit 0 of the write data tags the watched command, and bit 1 marks every
   // command that the TCK side is handed. A request performed with bit 1 clear
@@ -96,14 +137,17 @@ module cmb_bridge_fv
   logic                         core_err;
   logic        [REG_DATA_W-1:0] core_rdata;
 
-  assign cmd_tag   = watch_pick && !watch_used_r;
+  // A command taken while the core is in reset is watched more often, because
+  // its refusal is rare in the random bench.
+  assign cmd_tag   = (watch_pick || (i_stim[25] && rsp.core_reset)) && !watch_used_r;
   assign cmd_addr  = REG_ADDR_W'(cmd_free);
   assign cmd_wdata = REG_DATA_W'({cmd_free, 1'b1, cmd_tag});
 
   cmb_bridge_tck u_tck (
       .i_tck          (tck),
-      .i_rst_n        (tck_rst_n),
-      .i_rst_raw_n    (tck_rst_n),
+      .i_trst_n       (trst_sync_r),
+      .i_trst_pin_n   (trst_pin_r),
+      .i_rst_n        (tlr_n),
       .i_cmd_valid    (cmd_valid),
       .i_cmd_write    (cmd_write),
       .i_cmd_addr     (cmd_addr),
@@ -198,7 +242,7 @@ module cmb_bridge_fv
   logic              watch_err_r;
   logic [FREE_W-1:0] watch_rdata_r;
 
-  assign accept        = tck_en_r && tck_rst_n && cmd_valid && !rsp.pending;
+  assign accept        = tck_en_r && cmd_valid && !rsp.pending;
   assign perform       = clk_en_r && gnt;
   assign watch_perform = perform && req_wdata[0];
 
@@ -265,6 +309,10 @@ module cmb_bridge_fv
   a_cut_not_performed_f :
   assert property (@(posedge i_clk) init || !watch_cut_done || (watch_performs_r == '0));
 
+  // TRST takes the request down before the next edge of either clock
+  a_req_low_in_trst_f :
+  assert property (@(posedge i_clk) init || trst_sync_r || !tck_req);
+
 `ifdef FORMAL
   // Both sides held in reset with both clocks running for the first steps, as
   // the bench does, and never again. The ghost clears only then.
@@ -302,6 +350,9 @@ module cmb_bridge_fv
 
   a_cut_not_performed :
   assert property (@(posedge i_clk) disable iff (init) watch_cut_done |-> watch_performs_r == '0);
+
+  a_req_low_in_trst :
+  assert property (@(posedge i_clk) disable iff (init) !trst_sync_r |-> !tck_req);
 `endif
 
 endmodule

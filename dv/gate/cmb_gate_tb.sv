@@ -54,7 +54,9 @@ module cmb_gate_tb;
     endcase
   endfunction
 
-  localparam int unsigned RESET_TCK_EDGES = 4;
+  // Core reset length and, with TCK still, the core cycles before TCK starts
+  localparam int unsigned RESET_CYCLES = 20;
+  localparam int unsigned STILL_CYCLES = 200;
 
   // The power-on load takes at most four attempts of 2,820 cycles
   localparam int unsigned LOAD_LIMIT = 4 * 2820;
@@ -187,8 +189,16 @@ module cmb_gate_tb;
     forever #(CLK_PERIOD / 2) i_clk = ~i_clk;
   end
 
+  // With +tck_still, TCK stays low from power-up until the core resets and
+  // i_trst_n are over
+  bit tck_still;
+  bit tck_run;
+
   initial begin
+    tck_still = $test$plusargs("tck_still");
+    tck_run = !tck_still;
     i_tck = 1'b0;
+    wait (tck_run);
     #(TCK_PHASE);
     forever #(TCK_PERIOD / 2) i_tck = ~i_tck;
   end
@@ -369,25 +379,35 @@ module cmb_gate_tb;
     i_fn_addr = '0;
     i_fn_wdata = '0;
 
-    // Both clocks run in reset. The core resets end after four rising edges
-    // of TCK, once the TCK side of the bridge has been reset through its
-    // synchronizer and its request level has crossed into the core. Released
-    // earlier, the core samples an unknown request level and its state goes
-    // unknown in this simulation.
-    repeat (RESET_TCK_EDGES) @(posedge i_tck);
+    // The core resets end after a fixed number of core cycles, whether TCK
+    // runs or not. i_trst_n alone holds the TCK side of the bridge, so the core
+    // sees a known request level in either case.
+    repeat (RESET_CYCLES) @(posedge i_clk);
     @(negedge i_clk);
     #1;
     i_rst_n = 1'b1;
     i_por_n = 1'b1;
-    @(negedge i_tck);
-    i_trst_n = 1'b1;
     release_cycle = cycle;
+    if (tck_still) begin
+      repeat (STILL_CYCLES) @(posedge i_clk);
+      @(negedge i_clk);
+      i_trst_n = 1'b1;
+      repeat (4) @(posedge i_clk);
+      tck_run = 1'b1;
+    end else begin
+      @(negedge i_tck);
+      i_trst_n = 1'b1;
+    end
 
-    // IDCODE through the TAP, which also drives o_tdo_en both ways
-    for (int i = 0; i < 5; i++) tap_bit(1'b1, 1'b0, tdo);
+    // IDCODE through the TAP, which also drives o_tdo_en both ways. After a
+    // TRST with TCK still, TMS 0, 1, 0, 0 reaches Shift-DR from the first edge.
+    if (!tck_still) begin
+      for (int i = 0; i < 5; i++) tap_bit(1'b1, 1'b0, tdo);
+    end
     tap_idle(1);
     tap_scan(1'b0, 32, '0, response);
-    result(response[31:0] === IDCODE, $sformatf("IDCODE 0x%08h", response[31:0]));
+    result(response[31:0] === IDCODE, $sformatf(
+           "IDCODE 0x%08h%s", response[31:0], tck_still ? " after TCK stood still" : ""));
 
     // Power-on load of a blank fuse array
     polls = 0;

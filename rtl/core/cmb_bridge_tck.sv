@@ -3,8 +3,9 @@ module cmb_bridge_tck
   import cmb_pkg::*;
 (
     input  logic                         i_tck,
-    input  logic                         i_rst_n,
-    input  logic                         i_rst_raw_n,      // TAP reset ahead of its synchronizer
+    input  logic                         i_trst_n,         // asserts at once, released with TCK
+    input  logic                         i_trst_pin_n,     // TRST ahead of its synchronizer
+    input  logic                         i_rst_n,          // Test-Logic-Reset
     input  logic                         i_cmd_valid,
     input  logic                         i_cmd_write,
     input  logic        [REG_ADDR_W-1:0] i_cmd_addr,
@@ -106,22 +107,32 @@ module cmb_bridge_tck
     end
   end
 
-  always_ff @(posedge i_tck) begin
-    if (!i_rst_n) begin
+  // TRST clears the handshake state without a TCK edge, so a TAP whose TCK
+  // stands still from power-up already shows the core a low request.
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       pending_r <= 1'b0;
       req_r     <= 1'b0;
-      write_r   <= 1'b0;
-      addr_r    <= '0;
-      wdata_r   <= '0;
+      rsp_r     <= RSP_AFTER_RESET;
+    end else if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      req_r     <= 1'b0;
       rsp_r     <= RSP_AFTER_RESET;
     end else begin
       pending_r <= pending_nxt;
       req_r     <= req_nxt;
-      write_r   <= write_nxt;
-      addr_r    <= addr_nxt;
-      wdata_r   <= wdata_nxt;
       rsp_r     <= rsp_nxt;
     end
+  end
+
+  // HELD COMMAND
+  // No reset on purpose. TRST can fall just after the request rose, while the
+  // core may still be latching the command, and a cleared command would then
+  // be performed as a write that was never sent.
+  always_ff @(posedge i_tck) begin
+    write_r <= write_nxt;
+    addr_r  <= addr_nxt;
+    wdata_r <= wdata_nxt;
   end
 
   // OUTPUTS
@@ -138,11 +149,11 @@ module cmb_bridge_tck
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The synchronized reset is unknown for the first two TCK edges after
-  // power-up, so the checks also stop while the reset ahead of it is asserted.
+  // Until the first TCK edge a simulation that starts with TRST already low
+  // has seen no reset edge, so the checks also stop while the pin is low.
   logic checks_off;
 
-  assign checks_off = !i_rst_n || !i_rst_raw_n;
+  assign checks_off = !i_rst_n || !i_trst_n || !i_trst_pin_n;
 
   a_req_held :
   assert property (@(posedge i_tck) disable iff (checks_off)
@@ -166,6 +177,21 @@ module cmb_bridge_tck
   a_req_pending :
   assert property (@(posedge i_tck) disable iff (checks_off) req_r |-> pending_r)
   else $error("request high without a pending command");
+
+  // Neither reset touches the held command
+  a_cmd_only_on_accept :
+  assert property (@(posedge i_tck) !accept |=> $stable(
+      write_r
+  ) && $stable(
+      addr_r
+  ) && $stable(
+      wdata_r
+  ))
+  else $error("held command changed without a new command");
+
+  a_no_cmd_in_reset :
+  assert property (@(posedge i_tck) disable iff (!i_trst_pin_n) !i_rst_n || !i_trst_n |-> !i_cmd_valid)
+  else $error("command arrived while the TCK side is in reset");
 
   a_pending_not_done :
   assert property (@(posedge i_tck) disable iff (checks_off) pending_r |-> !rsp_r.done)

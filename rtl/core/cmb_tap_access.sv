@@ -7,7 +7,7 @@ module cmb_tap_access
     input  logic                  i_tck,
     input  logic                  i_tms,
     input  logic                  i_tdi,
-    // TRST clears the controller asynchronously and the rest through a synchronizer
+    // TRST is an asynchronous reset only, and the assertions sample it
     /* verilator lint_off SYNCASYNCNET */
     input  logic                  i_trst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -27,7 +27,10 @@ module cmb_tap_access
     input  logic                  i_ack_err
 );
 
-  logic                         tck_rst_raw_n;
+  // An asynchronous reset, which the assertions also sample
+  /* verilator lint_off SYNCASYNCNET */
+  logic                         trst_sync_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic                         tck_rst_n;
   logic        [      IR_W-1:0] ir;
   logic                         test_logic_reset;
@@ -50,20 +53,17 @@ module cmb_tap_access
   logic        [REG_DATA_W-1:0] core_rdata;
 
   // TCK RESET
-  // TRST, and the Test-Logic-Reset state that it forces, can change anywhere in
-  // a TCK cycle. The reset is synchronized on assertion as well as release, so
-  // every register sees it change at the same edge, two TCK edges late. The
-  // first Capture-DR comes three edges after Test-Logic-Reset at the earliest.
-  assign tck_rst_raw_n = i_trst_n && !test_logic_reset;
-
-  cmb_sync #(
-      .WIDTH(1)
-  ) u_tck_rst_sync (
+  // TRST reaches the controller directly and the bridge handshake through a
+  // synchronizer that asserts at once and releases at the second TCK edge.
+  // Capture-DR acts at the fourth edge after TRST at the earliest, so the late
+  // release never meets a scan.
+  cmb_async_rst_sync u_tck_rst_sync (
       .i_clk  (i_tck),
-      .i_rst_n(1'b1),
-      .i_async(tck_rst_raw_n),
-      .o_sync (tck_rst_n)
+      .i_rst_n(i_trst_n),
+      .o_rst_n(trst_sync_n)
   );
+
+  assign tck_rst_n = !test_logic_reset;
 
   // TAP
   cmb_tap_ctrl u_ctrl (
@@ -102,8 +102,9 @@ module cmb_tap_access
   // BRIDGE
   cmb_bridge_tck u_bridge_tck (
       .i_tck          (i_tck),
+      .i_trst_n       (trst_sync_n),
+      .i_trst_pin_n   (i_trst_n),
       .i_rst_n        (tck_rst_n),
-      .i_rst_raw_n    (tck_rst_raw_n),
       .i_cmd_valid    (cmd_valid),
       .i_cmd_write    (cmd_write),
       .i_cmd_addr     (cmd_addr),
@@ -152,23 +153,18 @@ module cmb_tap_access
   assert property (@(posedge i_clk) !(i_rst_pin_n && i_por_pin_n) |=> !o_req)
   else $error("register request while a core reset pin is low");
 
-  // TRST can move at the sampling edge and be taken either way, so its level is
-  // checked only where it held for two edges
-  a_tck_rst_tlr :
-  assert property (@(posedge i_tck) test_logic_reset |-> ##2 !tck_rst_n)
-  else $error("TCK reset not asserted two edges after Test-Logic-Reset");
-
+  // A simulation that starts with TRST low resets at the first TCK edge
   a_tck_rst_trst :
-  assert property (@(posedge i_tck) !i_trst_n ##1 !i_trst_n |-> ##1 !tck_rst_n)
-  else $error("TCK reset not asserted two edges after TRST");
+  assert property (@(posedge i_tck) !i_trst_n ##1 !i_trst_n |-> !trst_sync_n)
+  else $error("bridge not in reset while TRST is low");
 
-  a_tck_rst_release :
-  assert property (@(posedge i_tck) tck_rst_raw_n ##1 tck_rst_raw_n |-> ##1 tck_rst_n)
-  else $error("TCK reset asserted without TRST or Test-Logic-Reset");
+  a_tck_rst_tlr :
+  assert property (@(posedge i_tck) test_logic_reset |-> !cmd_valid)
+  else $error("register command in Test-Logic-Reset");
 
   a_tck_rst_no_scan :
-  assert property (@(posedge i_tck) disable iff (!i_trst_n) !tck_rst_n |-> !capture_dr && !update_dr)
-  else $error("TCK reset met a Capture-DR or Update-DR");
+  assert property (@(posedge i_tck) disable iff (!i_trst_n) !trst_sync_n |-> !cmd_valid && !capture_dr)
+  else $error("scan while the bridge is in TRST");
 `endif
 
 endmodule

@@ -87,9 +87,9 @@ module cmb_tap_ctrl
     end
   end
 
-  // The standard requires TRST to work without TCK, so the controller state, the
-  // instruction register and the TDO stage are the only flops with an
-  // asynchronous reset. Everything else in the TCK domain resets synchronously.
+  // TRST acts without TCK and is released here without a synchronizer.
+  // Test-Logic-Reset holds under TMS = 1, so a release near a TCK edge is safe
+  // as long as the host keeps TMS high at that edge.
   always_ff @(posedge i_tck or negedge i_trst_n) begin
     if (!i_trst_n) begin
       state_r    <= TAP_TEST_LOGIC_RESET;

@@ -202,6 +202,20 @@ module tb_tap;
     end
   end
 
+  // Commands taken by the TCK side
+  int unsigned accepts;
+
+  always @(posedge tck) begin
+    if (dut.u_bridge_tck.accept) accepts++;
+  end
+
+  // The core latching a command whose request TRST has already taken down
+  int unsigned cover_start_after_drop;
+
+  always @(posedge clk) begin
+    if (core_rst_n && dut.u_bridge_core.start && !dut.tck_req) cover_start_after_drop++;
+  end
+
   // TAP STATE MODEL
   bit [3:0] next_tbl[16][2];
   string state_name[16];
@@ -470,7 +484,9 @@ module tb_tap;
   // TESTS
   task automatic test_power_on();
     bit [43:0] rsp;
+    int        count;
     test_begin("power_on_both_resets");
+    count = perf_log.size();
     trst_n = 1'b0;
     rst_pin_n = 1'b0;
     por_pin_n = 1'b0;
@@ -483,14 +499,14 @@ module tb_tap;
     #(3 * TCK_HALF);
     trst_n = 1'b1;
     idle(100);
-    expect_that(perf_log.size() == 0, "access performed after power-on reset");
+    expect_that(perf_log.size() == count, "access performed after power-on reset");
     set_ir(INS_REGACC);
     poll(rsp);
     expect_that(rsp == 44'(1) << RSP_MET_RESET, $sformatf("first capture %s", rsp_str(rsp)));
     idle(20);
     watch_no_req = 1'b0;
     expect_that(req_violations == 0, "request seen after power-on reset");
-    expect_that(perf_log.size() == 0, "access performed by a status poll");
+    expect_that(perf_log.size() == count, "access performed by a status poll");
     test_end();
   endtask
 
@@ -498,7 +514,9 @@ module tb_tap;
     int unsigned n_states;
     int unsigned n_arcs;
     bit [3:0] cap;
+    int count;
     test_begin("tap_states_and_tms_arcs");
+    count = perf_log.size();
     tms_reset();
     idle(1);
     // TDI stays 0 during the walk, so no IR value shifted in can become REGACC
@@ -517,7 +535,7 @@ module tb_tap;
     expect_that(state_errors == 0, $sformatf(
                 "%0d state mismatches in %0d TCK", state_errors, state_checks));
     expect_that(tdo_en_errors == 0, $sformatf("%0d TDO enable errors", tdo_en_errors));
-    expect_that(perf_log.size() == 0, "walk performed an access");
+    expect_that(perf_log.size() == count, "walk performed an access");
     shift_ir(INS_IDCODE, cap);
     test_end();
   endtask
@@ -1091,6 +1109,237 @@ module tb_tap;
     test_end();
   endtask
 
+  // TCK never runs until both core resets are over, with TRST low from power-up
+  task automatic test_power_on_tck_still();
+    bit [63:0] dout;
+    test_begin("power_on_with_tck_still");
+    rst_pin_n = 1'b0;
+    por_pin_n = 1'b0;
+    // The simulation acts on reset edges, where the hardware acts on the level
+    // from any power-up state. The pin and the bridge reset therefore start
+    // high for 1 ps, so that both fall.
+    force dut.trst_sync_n = 1'b1;
+    trst_n = 1'b1;
+    #1;
+    trst_n = 1'b0;
+    #1;
+    release dut.trst_sync_n;
+    #(40 * CLK_HALF);
+    watch_no_req = 1'b1;
+    expect_that(
+        dut.tck_req == 1'b0 && dut.u_bridge_tck.pending_r == 1'b0, $sformatf(
+        "request %0b pending %0b with TRST low and no TCK", dut.tck_req, dut.u_bridge_tck.pending_r
+        ));
+    expect_that(dut.trst_sync_n == 1'b0, "bridge out of TRST without TCK");
+    rst_pin_n = 1'b1;
+    por_pin_n = 1'b1;
+    #(200 * CLK_HALF);
+    expect_that(
+        !dut.u_bridge_core.req_seen && 2'(dut.u_bridge_core.state_r) == 2'd0 &&
+                    !dut.u_bridge_core.ack_r,
+        "core side not idle after its reset with TCK still");
+    trst_n = 1'b1;
+    #(3 * TCK_HALF);
+    clock_tms(1'b0);
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tms(1'b0);
+    expect_that(dut_state() == S_SHIFT_DR, "TMS 0, 1, 0, 0 after power-up did not reach Shift-DR");
+    for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    expect_that(dout[31:0] == TB_IDCODE, $sformatf("first Shift-DR gave %08h", dout[31:0]));
+    expect_that(perf_log.size() == 0, "access performed before the first command");
+    watch_no_req = 1'b0;
+    expect_that(req_violations == 0, "request seen before the first command");
+    expect_after_tap_reset();
+    checked_read(rw_addr(), "first TAP access after power-up");
+    test_end();
+  endtask
+
+  // TMS from Run-Test/Idle to each state, in the order of the state encoding
+  string path_to[16] = '{
+      "10101",
+      "101",
+      "100",
+      "1010",
+      "11",
+      "1011",
+      "10",
+      "1",
+      "110101",
+      "1101",
+      "1100",
+      "11010",
+      "",
+      "11011",
+      "110",
+      "111"
+  };
+
+  // TRST pulse with TCK stopped in each state, a request held high in the
+  // first round, then TMS 0, 1, 0, 0 and IDCODE
+  task automatic test_trst_tck_stopped_every_state();
+    bit [63:0] dout;
+    bit [43:0] prior;
+    bit [15:0] tag;
+    int        count;
+    test_begin("trst_with_tck_stopped_in_every_state");
+    for (int state = 0; state < 16; state++) begin
+      tms_reset();
+      idle(1);
+      count = perf_log.size();
+      if (state == 0) begin
+        // A slow responder keeps the request high while TCK stops
+        delay_min = 2000;
+        delay_max = 2000;
+        set_ir(INS_REGACC);
+        launch(1'b1, rw_addr(), 16'h7E57, tag, prior);
+        idle(4);
+        expect_that(dut.tck_req == 1'b1, "request not high before TRST");
+      end
+      for (int i = 0; i < path_to[state].len(); i++) clock_tms(path_to[state][i] == "1");
+      expect_that(dut_state() == 4'(state), $sformatf("walk did not reach %s", state_name[state]));
+
+      #(TCK_HALF / 3);
+      trst_n = 1'b0;
+      #(TCK_HALF / 5);
+      expect_that(dut_state() == S_RESET && dut.ir == INS_IDCODE && tdo_en == 1'b0, $sformatf(
+                  "TRST in %s without TCK left the controller in %s",
+                  state_name[state],
+                  state_name[dut_state()]
+                  ));
+      expect_that(
+          dut.tck_req == 1'b0 && dut.u_bridge_tck.pending_r == 1'b0 &&
+                      dut.u_bridge_tck.rsp_r == 44'(1) << RSP_MET_RESET,
+          $sformatf(
+          "TRST in %s without TCK left request %0b pending %0b",
+          state_name[state],
+          dut.tck_req,
+          dut.u_bridge_tck.pending_r
+          ));
+      #(TCK_HALF / 5);
+      trst_n = 1'b1;
+      #(TCK_HALF);
+
+      clock_tms(1'b0);
+      clock_tms(1'b1);
+      clock_tms(1'b0);
+      clock_tms(1'b0);
+      expect_that(
+          dut_state() == S_SHIFT_DR, $sformatf(
+          "TMS 0, 1, 0, 0 after TRST in %s reached %s", state_name[state], state_name[dut_state()]
+          ));
+      for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
+      clock_tms(1'b1);
+      clock_tms(1'b0);
+      expect_that(dout[31:0] == TB_IDCODE, $sformatf(
+                  "after TRST in %s Shift-DR gave %08h", state_name[state], dout[31:0]));
+      if (state == 0) begin
+        delay_min = 0;
+        delay_max = 8;
+        #(4400 * CLK_HALF);
+        expect_that(count_tag(tag) <= 1, $sformatf(
+                    "held request performed %0d times", count_tag(tag)));
+        if (count_tag(tag) == 1) mirror[perf_log[find_tag(tag)].addr] = {tag, 16'h7E57};
+      end
+      expect_that(perf_log.size() == count + ((state == 0) ? count_tag(tag) : 0), $sformatf(
+                  "TRST in %s performed an access that was not sent", state_name[state]));
+      expect_after_tap_reset();
+      checked_read(rw_addr(), $sformatf("after TRST in %s", state_name[state]));
+    end
+    test_end();
+  endtask
+
+  // TRST falling at swept offsets from two TCK before the Update-DR of a write
+  // until its handshake is over, with short and long pulses. Every access the
+  // core side performs is compared with the command sent.
+  localparam int unsigned SWEEP_STEP = 397;  // ps, prime to both clock periods
+  localparam int unsigned SWEEP_FIRST = 91 * TCK_HALF;  // the 46th rising edge of the launch
+  localparam int unsigned SWEEP_SPAN = 24 * TCK_HALF;
+
+  task automatic test_trst_swept_over_write();
+    bit          [43:0] prior;
+    bit          [15:0] tag;
+    bit          [ 9:0] addr;
+    int                 count;
+    int                 index;
+    int unsigned        at;
+    int unsigned        len;
+    int unsigned        n_performed;
+    int unsigned        n_not_performed;
+    int unsigned        n_taken;
+    int unsigned        accepted_before;
+    test_begin("trst_swept_over_a_write");
+    cover_start_after_drop = 0;
+    n_performed = 0;
+    n_not_performed = 0;
+    n_taken = 0;
+    for (int k = 0; k * SWEEP_STEP < SWEEP_SPAN; k++) begin
+      tms_reset();
+      idle(1);
+      set_ir(INS_REGACC);
+      addr = rw_addr();
+      delay_min = k % 9;
+      delay_max = delay_min;
+      count = perf_log.size();
+      accepted_before = accepts;
+      at = SWEEP_FIRST + k * SWEEP_STEP;
+      len = (k % 3 == 0) ? 1200 + (k * 7919) % TCK_HALF : 1200 + (k * 7919) % (3 * TCK_PERIOD);
+      // Release away from a TCK edge, where TMS = 0 would be taken either way
+      if ((at + len) % TCK_HALF < 20) len += 40;
+      if ((at + len) % TCK_HALF > TCK_HALF - 20) len += 40;
+      fork
+        pulse_low(trst_n, at, len);
+      join_none
+      launch(1'b1, addr, 16'(k), tag, prior);
+      idle(12);
+      wait (trst_n);
+      tms_reset();
+      idle(1);
+      #(200 * CLK_HALF);
+
+      if (accepts != accepted_before) n_taken++;
+      expect_that(count_tag(tag) <= 1, $sformatf(
+                  "k=%0d write performed %0d times", k, count_tag(tag)));
+      expect_that(perf_log.size() == count + count_tag(tag), $sformatf(
+                  "k=%0d core performed %0d accesses", k, perf_log.size() - count));
+      index = find_tag(tag);
+      if (index >= 0) begin
+        n_performed++;
+        expect_that(
+            perf_log[index].write && perf_log[index].addr == addr
+                && perf_log[index].wdata == {tag, 16'(k)},
+            $sformatf(
+            "k=%0d core performed %s %03h = %08h, sent write %03h = %08h",
+            k,
+            perf_log[index].write ? "write" : "read",
+            perf_log[index].addr,
+            perf_log[index].wdata,
+            addr,
+            {
+              tag, 16'(k)
+            }
+            ));
+        mirror[addr] = {tag, 16'(k)};
+      end else begin
+        n_not_performed++;
+      end
+      expect_after_tap_reset();
+      checked_read(addr, $sformatf("k=%0d read back", k));
+    end
+    delay_min = 0;
+    delay_max = 8;
+    $display("  TRST sweep: %0d commands taken, %0d performed, %0d not performed,", n_taken,
+             n_performed, n_not_performed);
+    $display("  %0d core cycles latching a command after TRST took its request down",
+             cover_start_after_drop);
+    expect_that(n_performed > 0 && n_not_performed > 0 && n_taken > n_performed,
+                "sweep did not cross every outcome");
+    expect_that(cover_start_after_drop > 0, "no core latch after TRST took the request down");
+    test_end();
+  endtask
+
   // A single Test-Logic-Reset edge, then the shortest path to Capture-DR, which
   // comes one edge after the synchronized TCK reset ends
   task automatic test_idcode_after_short_tlr();
@@ -1151,6 +1400,7 @@ module tb_tap;
     end
     foreach (regs[i]) if (i >= int'(UNMAPPED_FIRST)) mirror[i] = 32'h0;
 
+    test_power_on_tck_still();
     test_power_on();
     test_state_walk();
     test_idcode_bypass();
@@ -1168,6 +1418,8 @@ module tb_tap;
     test_tap_reset_in_flight(1'b0);
     test_tap_reset_in_flight(1'b1);
     test_poll_in_core_reset();
+    test_trst_tck_stopped_every_state();
+    test_trst_swept_over_write();
     test_idcode_after_short_tlr();
     test_no_invented();
 
