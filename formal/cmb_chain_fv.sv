@@ -140,8 +140,12 @@ module cmb_chain_fv
 `endif
 
   // REGISTER ACCESS
-  // The register file grants one access per cycle, so a chain register
-  // access, START and a fuse command never meet.
+  // The register file serves one access at a time, R cycles apart, and a
+  // chain register access, START and a fuse command are each an access of
+  // their own. The repair controller performs an access in the cycle after
+  // its request.
+  localparam int unsigned ACCESS_GAP = 3 + 2 * fabric_levels(NUM_INST);
+  localparam int unsigned GAP_W = $clog2(ACCESS_GAP + 1);
   localparam logic [REG_ADDR_W-1:0] ADDR_CHAIN_CTRL = REG_RA_BASE + 10'h10;
   localparam logic [REG_ADDR_W-1:0] ADDR_CHAIN_STATUS = REG_RA_BASE + 10'h11;
   localparam logic [REG_ADDR_W-1:0] ADDR_CHAIN_INST = REG_RA_BASE + 10'h12;
@@ -159,26 +163,42 @@ module cmb_chain_fv
 
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
+  logic     access_free;
   logic     start_pick;
   logic     fuse_pick;
 
   always_comb begin
     reg_req       = '0;
-    reg_req.valid = (access_pick == 2'd1);
+    reg_req.valid = (access_pick == 2'd1) && access_free;
     reg_req.write = write_pick;
     reg_req.addr  = ADDR_TABLE[addr_pick];
     reg_req.wdata = wdata;
   end
 
-  assign start_pick = (access_pick == 2'd2) && i_stim[60] && i_stim[61];
-  assign fuse_pick  = (access_pick == 2'd3) && i_stim[62];
+  assign start_pick = (access_pick == 2'd2) && i_stim[60] && i_stim[61] && access_free;
+  assign fuse_pick  = (access_pick == 2'd3) && i_stim[62] && access_free;
+
+  logic [GAP_W-1:0] gap_r;  // cycles since the last access, saturating
+
+  assign access_free = (32'(gap_r) >= ACCESS_GAP - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      gap_r <= GAP_W'(ACCESS_GAP);
+    end else if (reg_req.valid || start_pick || fuse_pick) begin
+      gap_r <= '0;
+    end else if (32'(gap_r) < ACCESS_GAP) begin
+      gap_r <= gap_r + 1'b1;
+    end
+  end
 
   // RUN
   // The sequencer's view: START while the chain and the fuse controller are
   // idle, the pass start one cycle after busy rises, and for a retest run the
   // test pass end, the wait for the hand-over and the retest pass. ABORT ends
-  // the wait. Analysis results arrive for selected instances during a pass
-  // and hold until the next pass start.
+  // the wait and takes priority over a retest go in the same cycle. Analysis
+  // results arrive for selected instances during a pass and hold until the
+  // next pass start.
   typedef enum logic [1:0] {
     RUN_TEST,
     RUN_WAIT,
@@ -226,7 +246,7 @@ module cmb_chain_fv
       ra_verdict_r   <= {NUM_INST{RA_NOT_RUN}};
     end else begin
       run_q_r        <= run_r;
-      retest_start_r <= retest_go;
+      retest_start_r <= retest_go && !abort;
 
       if (start) begin
         run_r        <= 1'b1;
@@ -242,7 +262,7 @@ module cmb_chain_fv
 
       if (pass_end) begin
         phase_r <= RUN_WAIT;
-      end else if (retest_go) begin
+      end else if (retest_go && !abort) begin
         phase_r <= RUN_RETEST;
       end
 
@@ -834,10 +854,14 @@ module cmb_chain_fv
   assign status_settled = (owed_cmd_r == '0) && !starting;
   assign window_status  = host_end ? window_target : window_valid_r;  // set as busy falls
 
-  logic update_write;
+  // UPDATE written while the contents are invalid, in the cycle in which the
+  // repair controller performs it from its request register
+  logic     update_invalid;
+  reg_req_t performed;
 
-  assign update_write = reg_req.valid && reg_req.write && (reg_req.addr == ADDR_CHAIN_CTRL)
-                     && (reg_req.wdata[3:0] == 4'(1 << CHAIN_UPDATE));
+  assign performed = u_repair_ctrl.req_r;
+  assign update_invalid = performed.valid && performed.write && (performed.addr == ADDR_CHAIN_CTRL)
+                       && (performed.wdata[3:0] == 4'(1 << CHAIN_UPDATE)) && !valid_r;
 
   // BUSY BOUNDS
   // Busy cycles of a host or hand-over command, from the cycle after it is
@@ -1039,7 +1063,8 @@ module cmb_chain_fv
   assert property (@(posedge i_clk) !rst_n || !chain_update || valid_r);
 
   a_update_refused_f :
-  assert property (@(posedge i_clk) !rst_n || !update_write || valid_r || (reg_rsp.err && !chain_update));
+  assert property (@(posedge i_clk) !rst_n || !update_invalid
+    || (u_repair_ctrl.rsp_nxt.err && !u_repair_ctrl.chain_cmd_accept));
 
   // One command at a time, none during a rotation
   a_one_command_f :
@@ -1137,7 +1162,7 @@ module cmb_chain_fv
 
   a_update_refused :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    update_write && !valid_r |-> reg_rsp.err && !chain_update);
+    update_invalid |-> u_repair_ctrl.rsp_nxt.err && !u_repair_ctrl.chain_cmd_accept);
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(commands));

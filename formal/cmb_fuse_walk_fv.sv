@@ -136,26 +136,59 @@ module cmb_fuse_walk_fv
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic              open_nxt;
+  logic              go_nxt;
+  logic              close_nxt;
+  logic [INST_W-1:0] target_nxt;
+
   cmb_fuse_walk u_walk (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_start    (start),
-      .i_stage    (start ? stage_in : stage_r),
-      .o_done     (done),
-      .o_scan     (scan),
-      .o_req_valid(req_valid),
-      .i_req_ready(req_ready),
-      .o_req_addr (req_addr),
-      .i_rd_valid (rd_valid),
-      .i_rd       (rd),
-      .o_open     (open),
-      .o_go       (go),
-      .o_target   (target),
-      .o_word     (word),
-      .i_at       (at),
-      .o_close    (close),
-      .i_closed   (closed)
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_start     (start),
+      .i_stage     (start ? stage_in : stage_r),
+      .o_done      (done),
+      .o_scan      (scan),
+      .o_req_valid (req_valid),
+      .i_req_ready (req_ready),
+      .o_req_addr  (req_addr),
+      .i_rd_valid  (rd_valid),
+      .i_rd        (rd),
+      .o_open      (open),
+      .o_go        (go),
+      .o_target    (target),
+      .o_word      (word),
+      .i_at        (at),
+      .o_close     (close),
+      .i_closed    (closed),
+      .o_open_nxt  (open_nxt),
+      .o_go_nxt    (go_nxt),
+      .o_close_nxt (close_nxt),
+      .o_target_nxt(target_nxt)
   );
+
+  // Next values of the chain requests, one cycle on
+  logic              open_next_r;
+  logic              go_next_r;
+  logic              close_next_r;
+  logic [INST_W-1:0] target_next_r;
+  logic              next_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      open_next_r   <= 1'b0;
+      go_next_r     <= 1'b0;
+      close_next_r  <= 1'b0;
+      target_next_r <= '0;
+    end else begin
+      open_next_r   <= open_nxt;
+      go_next_r     <= go_nxt;
+      close_next_r  <= close_nxt;
+      target_next_r <= target_nxt;
+    end
+  end
+
+  assign next_ok = (open == open_next_r) && (go == go_next_r) && (close == close_next_r)
+                && (target == target_next_r);
 
   // CHAIN
   // The chain answers an advance or a close after any number of cycles.
@@ -547,6 +580,9 @@ module cmb_fuse_walk_fv
   a_walk_port_f :
   assert property (@(posedge i_clk) !rst_n || port_ok);
 
+  a_next_requests_f :
+  assert property (@(posedge i_clk) !rst_n || next_ok);
+
   a_walk_parse_f :
   assert property (@(posedge i_clk) !rst_n || parse_ok);
 
@@ -602,6 +638,9 @@ module cmb_fuse_walk_fv
   assert property (@(posedge i_clk) disable iff (!rst_n) !start |=> u_walk.records_r >= $past(
       u_walk.records_r
   ));
+
+  a_next_requests :
+  assert property (@(posedge i_clk) disable iff (!rst_n) next_ok);
 `endif
 
 endmodule

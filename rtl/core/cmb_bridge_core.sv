@@ -37,6 +37,7 @@ module cmb_bridge_core
   logic                         dropped_r;
   logic                         dropped_nxt;
   logic                         ack_r;
+  logic                         req_r;
   logic                         start;
   logic                         answer_reset;
   logic                         answer_access;
@@ -106,18 +107,21 @@ module cmb_bridge_core
   end
 
   // ack_r duplicates the ACK state in its own flop, so the crossing starts at a
-  // flop and never at decode logic that could glitch.
+  // flop and never at decode logic that could glitch. req_r does the same for
+  // the REQ state toward the register file.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= CORE_IDLE;
       fresh_r   <= 1'b1;
       dropped_r <= 1'b0;
       ack_r     <= 1'b0;
+      req_r     <= 1'b0;
     end else begin
       state_r   <= state_nxt;
       fresh_r   <= fresh_nxt;
       dropped_r <= dropped_nxt;
       ack_r     <= (state_nxt == CORE_ACK);
+      req_r     <= (state_nxt == CORE_REQ);
     end
   end
 
@@ -154,7 +158,7 @@ module cmb_bridge_core
   assign o_tck_met_reset = met_reset_r;
   assign o_tck_err       = err_r;
   assign o_tck_rdata     = rdata_r;
-  assign o_req           = (state_r == CORE_REQ);
+  assign o_req           = req_r;
   assign o_req_write     = write_r;
   assign o_req_addr      = addr_r;
   assign o_req_wdata     = wdata_r;
@@ -182,6 +186,10 @@ module cmb_bridge_core
   a_gnt_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> o_req)
   else $error("grant without request");
+
+  a_req_is_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req == (state_r == CORE_REQ))
+  else $error("request flop differs from the REQ state");
 
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> state_r == CORE_WAIT)

@@ -7,6 +7,8 @@ module cmb_regfile
     parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
     parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
     localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST,
+    localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST),
+    localparam int unsigned ACCESS_LAT = 3 + 2 * FABRIC_LAT,  // served to answer, R
     localparam int unsigned BYTE_MASK_W = DATA_W_MAX / 8,
     localparam int unsigned STACK_DEPTH_W = $clog2(LOOP_DEPTH + 1)
 ) (
@@ -49,7 +51,7 @@ module cmb_regfile
     output logic [BUDGET_W-1:0] o_toggle_budget,
 
     // Sequencer status
-    input logic                          i_busy,
+    input logic                          i_busy,         // checked against STATUS.busy only
     input logic                          i_done_pulse,
     input err_code_e                     i_err_code,
     input logic                          i_aborted,
@@ -58,18 +60,21 @@ module cmb_regfile
     input logic      [       STEP_W-1:0] i_steps,
 
     // Scheduler, fabric and wrapper status
-    input logic [NUM_INST-1:0]                 i_group,
-    input logic [NUM_INST-1:0]                 i_overweight,
-    input logic [NUM_INST-1:0]                 i_fail_vec,
-    input logic [NUM_INST-1:0][FAIL_CNT_W-1:0] i_fail_count,
-    input logic                                i_repair_valid,
-    input logic                                i_pass_start,    // START or the retest pass
-    input logic                                i_stopped_diag,  // fail capture stopped
-    input logic                                i_ra_valid,
-    input logic                                i_fuse_busy,
-    input logic                                i_chain_busy,
-    input logic                                i_fuse_irq,
-    input logic                                i_rom_mismatch,  // valid with i_done_pulse
+    input logic [NUM_INST-1:0] i_group,
+    input logic [NUM_INST-1:0] i_overweight,
+    input logic [NUM_INST-1:0] i_fail_vec,
+    input logic                i_repair_valid,
+    input logic                i_pass_start,    // START or the retest pass
+    input logic                i_stopped_diag,  // fail capture stopped
+    input logic                i_ra_valid,
+    input logic                i_fuse_busy,
+    input logic                i_chain_busy,
+    input logic                i_fuse_irq,
+    input logic                i_rom_mismatch,  // valid with i_done_pulse
+
+    // FAIL_COUNT tree
+    output cnt_req_t                  o_cnt_req,
+    input  logic     [FAIL_CNT_W-1:0] i_cnt,
 
     // Option register blocks
     output reg_req_t o_reg_req,
@@ -99,71 +104,140 @@ module cmb_regfile
   };
 
   // ARBITRATION
+  // phase_r[k] is set k + 1 cycles after an access was served. Nothing is
+  // served while an access is in flight, so the effects of a write, the busy
+  // state of a run, chain or fuse command included, reach every owner before
+  // the next access is judged.
+  logic [ACCESS_LAT-2:0] phase_r;
+  logic                  idle;
   logic                  last_tap_r;
   logic                  tap_wins;
   logic                  apb_wins;
-  logic                  acc_valid;
-  logic                  acc_write;
-  logic [REG_ADDR_W-1:0] acc_addr;
-  logic [REG_DATA_W-1:0] acc_wdata;
+  logic                  serve;
+  logic                  srv_write;
+  logic [REG_ADDR_W-1:0] srv_addr;
+  logic [REG_DATA_W-1:0] srv_wdata;
+  logic                  tap_owner_r;  // the access in flight came from the TAP
+  logic                  tap_gnt_r;
+  logic                  apb_gnt_r;
 
-  // Neither master is granted while the core is in reset.
-  assign tap_wins  = i_rst_n & i_tap_req & (!i_apb_req | !last_tap_r);
-  assign apb_wins  = i_rst_n & i_apb_req & !tap_wins;
-  assign o_tap_gnt = tap_wins;
-  assign o_apb_gnt = apb_wins;
+  assign idle = (phase_r == '0);
 
-  assign acc_valid = tap_wins | apb_wins;
-  assign acc_write = tap_wins ? i_tap_write : i_apb_write;
-  assign acc_addr  = tap_wins ? i_tap_addr : i_apb_addr;
-  assign acc_wdata = tap_wins ? i_tap_wdata : i_apb_wdata;
+  // Neither master is served while the core is in reset.
+  assign tap_wins = i_rst_n & idle & i_tap_req & (!i_apb_req | !last_tap_r);
+  assign apb_wins = i_rst_n & idle & i_apb_req & !tap_wins;
+  assign serve = tap_wins | apb_wins;
+
+  assign srv_write = tap_wins ? i_tap_write : i_apb_write;
+  assign srv_addr = tap_wins ? i_tap_addr : i_apb_addr;
+  assign srv_wdata = tap_wins ? i_tap_wdata : i_apb_wdata;
+
+  // REQUEST PIPELINE
+  // req_r leaves for every owner in s + 1. own_req_r is the register file's
+  // own copy in s + 2, the cycle in which every owner performs the access.
+  reg_req_t req_r;
+  reg_req_t own_req_r;
+  cnt_req_t cnt_req_r;
+  logic     fail_count_addr;
+
+  assign fail_count_addr = (srv_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r     <= '0;
+      last_tap_r  <= 1'b0;
+      tap_owner_r <= 1'b0;
+      tap_gnt_r   <= 1'b0;
+      apb_gnt_r   <= 1'b0;
+      req_r       <= '0;
+      own_req_r   <= '0;
+    end else begin
+      phase_r   <= {phase_r[ACCESS_LAT-3:0], serve};
+      tap_gnt_r <= tap_wins;
+      apb_gnt_r <= apb_wins;
+      if (serve) begin
+        last_tap_r  <= tap_wins;
+        tap_owner_r <= tap_wins;
+        req_r.write <= srv_write;
+        req_r.addr  <= srv_addr;
+        req_r.wdata <= srv_wdata;
+      end
+      req_r.valid <= serve;
+      own_req_r   <= req_r;
+    end
+  end
+
+  // ENTRY REGISTERS
+  // State of other units that the register file judges or reads is taken
+  // into a register first, so a read returns it as of cycle s + 1.
+  logic                     stopped_in_r;
+  logic                     fuse_busy_in_r;
+  logic                     chain_busy_in_r;
+  logic                     ra_valid_in_r;
+  logic                     repair_valid_in_r;
+  logic [     NUM_INST-1:0] overweight_in_r;
+  logic [         PC_W-1:0] pc_in_r;
+  logic [STACK_DEPTH_W-1:0] stack_depth_in_r;
+  logic [       STEP_W-1:0] steps_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_in_r      <= 1'b0;
+      fuse_busy_in_r    <= 1'b0;
+      chain_busy_in_r   <= 1'b0;
+      ra_valid_in_r     <= 1'b0;
+      repair_valid_in_r <= 1'b0;
+      overweight_in_r   <= '0;
+      pc_in_r           <= '0;
+      stack_depth_in_r  <= '0;
+      steps_in_r        <= '0;
+    end else begin
+      stopped_in_r      <= i_stopped_diag;
+      fuse_busy_in_r    <= i_fuse_busy;
+      chain_busy_in_r   <= i_chain_busy;
+      ra_valid_in_r     <= i_ra_valid;
+      repair_valid_in_r <= i_repair_valid;
+      overweight_in_r   <= i_overweight;
+      pc_in_r           <= i_pc;
+      stack_depth_in_r  <= i_stack_depth;
+      steps_in_r        <= i_steps;
+    end
+  end
 
   // REGISTERS
-  mode_reg_t                                     mode_r;
-  logic        [   NUM_INST-1:0]                 inst_sel_r;
-  logic        [   BUDGET_W-1:0]                 budget_r;
-  logic        [     STEP_W-1:0]                 step_budget_r;
-  logic        [       PC_W-1:0]                 ucode_addr_r;
-  logic        [ REG_DATA_W-1:0]                 ucode_lo_r;
-  logic        [ UCODE_HI_W-1:0]                 ucode_hi_r;
-  logic        [       PC_W-1:0]                 ucode_waddr_r;
-  logic                                          ucode_we_r;
-  logic        [      IRQ_W-1:0]                 irq_en_r;
-  logic        [      IRQ_W-1:0]                 irq_status_r;
-  logic                                          irq_r;
-  logic        [BYTE_MASK_W-1:0]                 byte_mask_r;
-  logic                                          start_r;
-  logic                                          abort_r;
-  logic                                          resume_r;
+  mode_reg_t                     mode_r;
+  logic        [   NUM_INST-1:0] inst_sel_r;
+  logic        [   BUDGET_W-1:0] budget_r;
+  logic        [     STEP_W-1:0] step_budget_r;
+  logic        [       PC_W-1:0] ucode_addr_r;
+  logic        [ REG_DATA_W-1:0] ucode_lo_r;
+  logic        [ UCODE_HI_W-1:0] ucode_hi_r;
+  logic        [       PC_W-1:0] ucode_waddr_r;
+  logic                          ucode_we_r;
+  logic        [      IRQ_W-1:0] irq_en_r;
+  logic        [      IRQ_W-1:0] irq_status_r;
+  logic                          irq_r;
+  logic        [BYTE_MASK_W-1:0] byte_mask_r;
+  logic                          start_r;
+  logic                          abort_r;
+  logic                          resume_r;
 
   // Run status
-  logic                                          busy_r;
-  logic                                          done_r;
-  logic                                          fail_r;
-  logic                                          error_r;
-  logic                                          aborted_r;
-  err_code_e                                     err_code_r;
-  logic        [ REG_DATA_W-1:0]                 run_cycles_r;
-  logic        [   NUM_INST-1:0]                 inst_fail_r;
-  logic        [   NUM_INST-1:0]                 group_r;
-  logic                                          stopped_q_r;
+  logic                          busy_r;
+  logic                          done_r;
+  logic                          fail_r;
+  logic                          error_r;
+  logic                          aborted_r;
+  err_code_e                     err_code_r;
+  logic        [ REG_DATA_W-1:0] run_cycles_r;
+  logic        [   NUM_INST-1:0] inst_fail_r;
+  logic        [   NUM_INST-1:0] group_r;
+  logic                          stopped_q_r;
 
-  // Response
-  logic                                          tap_ack_r;
-  logic                                          apb_ack_r;
-  logic                                          err_r;
-  logic        [ REG_DATA_W-1:0]                 rdata_r;
+  logic                          run_busy;
+  status_reg_t                   status;
 
-  logic                                          run_busy;
-  status_reg_t                                   status;
-  logic        [   MAX_INST-1:0][FAIL_CNT_W-1:0] fail_count_all;
-
-  assign run_busy = busy_r | i_busy;
-
-  always_comb begin
-    fail_count_all = '0;
-    fail_count_all[NUM_INST-1:0] = i_fail_count;
-  end
+  assign run_busy = busy_r;
 
   always_comb begin
     status              = '0;
@@ -173,15 +247,20 @@ module cmb_regfile
     status.fail         = fail_r;
     status.error        = error_r;
     status.aborted      = aborted_r;
-    status.stopped      = i_stopped_diag;
+    status.stopped      = stopped_in_r;
     status.err_code     = err_code_r;
-    status.overweight   = |i_overweight;
-    status.ra_valid     = i_ra_valid;
-    status.fuse_busy    = i_fuse_busy;
-    status.repair_valid = i_repair_valid;
+    status.overweight   = |overweight_in_r;
+    status.ra_valid     = ra_valid_in_r;
+    status.fuse_busy    = fuse_busy_in_r;
+    status.repair_valid = repair_valid_in_r;
   end
 
   // DECODE
+  // The access in own_req_r is performed in this cycle.
+  logic                  acc_valid;
+  logic                  acc_write;
+  logic [REG_ADDR_W-1:0] acc_addr;
+  logic [REG_DATA_W-1:0] acc_wdata;
   logic                  mapped;
   logic                  writable;
   logic                  run_changing;
@@ -189,27 +268,24 @@ module cmb_regfile
   logic [REG_DATA_W-1:0] read_value;
   logic                  fail_count_hit;
 
-  // Entries past the build's instance count read 0.
+  assign acc_valid = own_req_r.valid;
+  assign acc_write = own_req_r.write;
+  assign acc_addr = own_req_r.addr;
+  assign acc_wdata = own_req_r.wdata;
+
+  // The wrappers answer FAIL_COUNT reads, entries past the build's instance
+  // count with 0.
   assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
 
   // RESUME needs a stopped run, a ROM run needs the ROM option, and START
   // waits for the chain and the fuse controller.
   logic ctrl_refused;
-  assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !i_stopped_diag)
+  assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !stopped_in_r)
                       | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST))
-                      | (acc_wdata[CTRL_START] & (i_fuse_busy | i_chain_busy))
+                      | (acc_wdata[CTRL_START] & (fuse_busy_in_r | chain_busy_in_r))
                       | ($countones(
       acc_wdata[CTRL_RESUME:CTRL_START]
   ) > 1);
-
-  // Option blocks map disjoint ranges, so at most one of them hits.
-  reg_rsp_t blk_rsp;
-  assign blk_rsp = i_diag_rsp | i_repair_rsp | i_fuse_rsp | i_rom_rsp;
-
-  assign o_reg_req.valid = acc_valid;
-  assign o_reg_req.write = acc_write;
-  assign o_reg_req.addr = acc_addr;
-  assign o_reg_req.wdata = acc_wdata;
 
   always_comb begin
     mapped       = 1'b1;
@@ -272,22 +348,16 @@ module cmb_regfile
         writable   = 1'b1;
       end
       REG_GROUP:      read_value = REG_DATA_W'(group_r);
-      REG_PC:         read_value = REG_DATA_W'({i_stack_depth, 2'b00, i_pc});
-      REG_STEPS:      read_value = i_steps;
-      REG_OVERWEIGHT: read_value = REG_DATA_W'(i_overweight);
+      REG_PC:         read_value = REG_DATA_W'({stack_depth_in_r, 2'b00, pc_in_r});
+      REG_STEPS:      read_value = steps_in_r;
+      REG_OVERWEIGHT: read_value = REG_DATA_W'(overweight_in_r);
       REG_BYTE_MASK: begin
         read_value   = REG_DATA_W'(byte_mask_r);
         writable     = 1'b1;
         run_changing = 1'b1;
       end
       default: begin
-        if (fail_count_hit) begin
-          read_value = REG_DATA_W'(fail_count_all[acc_addr[INST_W-1:0]]);
-        end else if (blk_rsp.hit) begin
-          read_value = blk_rsp.rdata;
-          writable   = 1'b1;
-          refused    = blk_rsp.err;
-        end else begin
+        if (!fail_count_hit) begin
           mapped = 1'b0;
         end
       end
@@ -295,14 +365,16 @@ module cmb_regfile
   end
 
   // ACCESS OUTCOME
+  // Addresses the register file does not map are left to the option blocks,
+  // whose answers arrive later.
   logic acc_err;
   logic write_en;
   logic start_accept;
   logic abort_accept;
   logic ctrl_write;
 
-  assign acc_err = !mapped || (acc_write && (!writable || refused || (run_changing && run_busy)));
-  assign write_en = acc_valid & acc_write & !acc_err;
+  assign acc_err = acc_write && (!writable || refused || (run_changing && run_busy));
+  assign write_en = acc_valid & mapped & acc_write & !acc_err;
   assign ctrl_write = write_en && (acc_addr == REG_CTRL);
   assign start_accept = ctrl_write & acc_wdata[CTRL_START];
   assign abort_accept = ctrl_write & acc_wdata[CTRL_ABORT] & run_busy;
@@ -367,7 +439,7 @@ module cmb_regfile
     irq_set = '0;
     irq_set[IRQ_DONE] = i_done_pulse;
     irq_set[IRQ_ERROR] = i_done_pulse && (i_err_code != ERR_NONE);
-    irq_set[IRQ_STOPPED] = i_stopped_diag & !stopped_q_r;
+    irq_set[IRQ_STOPPED] = stopped_in_r & !stopped_q_r;
     irq_set[IRQ_FUSE] = i_fuse_irq;
     irq_clear = (write_en && (acc_addr == REG_IRQ_STATUS)) ? acc_wdata[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
@@ -405,7 +477,7 @@ module cmb_regfile
       irq_status_r <= irq_status_nxt;
       irq_r        <= |(irq_status_nxt & irq_en_nxt);
       byte_mask_r  <= byte_mask_nxt;
-      stopped_q_r  <= i_stopped_diag;
+      stopped_q_r  <= stopped_in_r;
     end
   end
 
@@ -464,32 +536,93 @@ module cmb_regfile
     end
   end
 
-  // RESPONSE
+  // COUNT REQUEST
+  // A FAIL_COUNT read leaves with the access in s + 1, and the clear leaves
+  // with the START in the cycle it is accepted.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_tap_r <= 1'b0;
-      tap_ack_r  <= 1'b0;
-      apb_ack_r  <= 1'b0;
-      err_r      <= 1'b0;
-      rdata_r    <= '0;
+      cnt_req_r <= '0;
+    end else begin
+      cnt_req_r.valid <= serve & !srv_write & fail_count_addr;
+      cnt_req_r.clear <= start_accept;
+      if (serve) begin
+        cnt_req_r.inst <= srv_addr[INST_W-1:0];
+      end
+    end
+  end
+
+  // OWN RESULT
+  logic                      own_hit_r;
+  logic                      own_err_r;
+  logic                      count_read_r;
+  logic     [REG_DATA_W-1:0] own_rdata_r;
+  reg_rsp_t                  blk_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_hit_r    <= 1'b0;
+      own_err_r    <= 1'b0;
+      count_read_r <= 1'b0;
+      own_rdata_r  <= '0;
+      blk_rsp_r    <= REG_RSP_NONE;
     end else begin
       if (acc_valid) begin
-        last_tap_r <= tap_wins;
-        err_r      <= acc_err;
-        rdata_r    <= (acc_write || acc_err) ? '0 : read_value;
+        own_hit_r    <= mapped;
+        own_err_r    <= mapped & acc_err;
+        count_read_r <= mapped & fail_count_hit & !acc_write;
+        own_rdata_r  <= (mapped && !acc_write) ? read_value : '0;
       end
-      tap_ack_r <= tap_wins;
-      apb_ack_r <= apb_wins;
+      // Option blocks map disjoint ranges, so at most one of them hits.
+      if (phase_r[2]) begin
+        blk_rsp_r <= i_diag_rsp | i_repair_rsp | i_fuse_rsp | i_rom_rsp;
+      end
+    end
+  end
+
+  // RESPONSE
+  // Formed in s + R - 1, when the count tree answers, and seen by the master
+  // in s + R.
+  logic                  answer;
+  logic                  rsp_hit;
+  logic                  rsp_err;
+  logic [REG_DATA_W-1:0] rsp_rdata;
+  logic                  tap_ack_r;
+  logic                  apb_ack_r;
+  logic                  err_r;
+  logic [REG_DATA_W-1:0] rdata_r;
+
+  assign answer = phase_r[ACCESS_LAT-2];
+  assign rsp_hit = own_hit_r | blk_rsp_r.hit;
+  assign rsp_err = !rsp_hit | own_err_r | (!own_hit_r & acc_write & blk_rsp_r.err);
+  assign rsp_rdata = own_rdata_r | blk_rsp_r.rdata | (count_read_r ? REG_DATA_W'(i_cnt) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_ack_r <= 1'b0;
+      apb_ack_r <= 1'b0;
+      err_r     <= 1'b0;
+      rdata_r   <= '0;
+    end else begin
+      if (answer) begin
+        err_r   <= rsp_err;
+        rdata_r <= (acc_write || rsp_err) ? '0 : rsp_rdata;
+      end
+      tap_ack_r <= answer & tap_owner_r;
+      apb_ack_r <= answer & !tap_owner_r;
     end
   end
 
   // OUTPUTS
+  assign o_tap_gnt       = tap_gnt_r;
+  assign o_apb_gnt       = apb_gnt_r;
   assign o_tap_ack       = tap_ack_r;
   assign o_tap_rdata     = rdata_r;
   assign o_tap_err       = err_r;
   assign o_apb_ack       = apb_ack_r;
   assign o_apb_rdata     = rdata_r;
   assign o_apb_err       = err_r;
+  assign o_reg_req       = req_r;
+  assign o_cnt_req       = cnt_req_r;
   assign o_start         = start_r;
   assign o_abort         = abort_r;
   assign o_resume        = resume_r;
@@ -506,26 +639,61 @@ module cmb_regfile
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_tap_gnt_req :
-  assert property (@(posedge i_clk) o_tap_gnt |-> i_tap_req);
-  a_apb_gnt_req :
-  assert property (@(posedge i_clk) o_apb_gnt |-> i_apb_req);
-  a_one_grant :
-  assert property (@(posedge i_clk) !(o_tap_gnt && o_apb_gnt));
-  a_tap_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_ack == $past(o_tap_gnt));
-  a_apb_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_ack == $past(o_apb_gnt));
+  // Waiting cycles of each master. A request raised while the same master's
+  // access is still in flight can wait for the rest of that access and one
+  // access of the other master.
+  int unsigned tap_wait_r;
+  int unsigned apb_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_tap_req || tap_wins || o_tap_gnt) tap_wait_r <= 0;
+    else tap_wait_r <= tap_wait_r + 1;
+    if (!i_rst_n || !i_apb_req || apb_wins || o_apb_gnt) apb_wait_r <= 0;
+    else apb_wait_r <= apb_wait_r + 1;
+  end
+
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> $onehot0(phase_r));
+  a_serve_idle :
+  assert property (@(posedge i_clk) serve |-> idle);
+  a_one_winner :
+  assert property (@(posedge i_clk) !(tap_wins && apb_wins));
+  a_tap_gnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_gnt == $past(tap_wins));
+  a_apb_gnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_gnt == $past(apb_wins));
+  a_tap_ack_after_r :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_ack |-> $past(
+      tap_wins, ACCESS_LAT
+  ));
+  a_apb_ack_after_r :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_ack |-> $past(
+      apb_wins, ACCESS_LAT
+  ));
+  a_ack_follows_serve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r[ACCESS_LAT-2] |=> (o_tap_ack || o_apb_ack));
   a_tap_no_starve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_tap_req && !o_tap_gnt) |=> (!i_tap_req || o_tap_gnt));
+  assert property (@(posedge i_clk) tap_wait_r <= 2 * ACCESS_LAT - 2);
   a_apb_no_starve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_apb_req && !o_apb_gnt) |=> (!i_apb_req || o_apb_gnt));
+  assert property (@(posedge i_clk) apb_wait_r <= 2 * ACCESS_LAT - 2);
+  a_req_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_req.valid == $past(serve));
+  a_performed_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_valid == phase_r[1]);
+  a_count_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_req.valid |-> o_reg_req.valid);
+  a_seq_busy_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy |-> busy_r);
   a_done_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_pulse |-> busy_r);
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> !run_busy);
+  a_start_clears_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start == o_cnt_req.clear);
+  a_start_not_fuse_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_accept |-> !fuse_busy_in_r && !chain_busy_in_r);
   a_ucode_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ucode_we |-> !run_busy);
   a_run_cycles_saturates :

@@ -21,8 +21,8 @@ module cmb_chain_ctrl
     output logic                           o_window_valid,
     output logic                           o_captured,
     output logic                           o_valid,
-    output logic                           o_rotating,      // a SHIFT or REPLACE runs
-    output logic                           o_busy,
+    output logic                           o_rotating,      // a SHIFT or REPLACE rotation runs
+    output logic                           o_busy,          // rotation or commands in the tree
     output logic                           o_applied,       // the wrappers take the segments
 
     // fuse controller
@@ -124,39 +124,18 @@ module cmb_chain_ctrl
   endfunction
 
   // COMMANDS
-  // Host and hand-over commands pass one register, which keeps the register
-  // decode out of the target lookup. The fuse controller's come straight in,
-  // so a record costs no cycle.
-  logic capture_r;
-  logic use_analysis_r;
-  logic shift_r;
-  logic replace_r;
-  logic update_r;
+  // Host and hand-over commands arrive from the repair controller's command
+  // register, which keeps the register decode out of the target lookup. The
+  // fuse controller's come straight in, so a record costs no cycle.
   logic host_rotate;
   logic capture;
   logic update;
   logic begin_rotation;
   logic begin_target;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      capture_r      <= 1'b0;
-      use_analysis_r <= 1'b0;
-      shift_r        <= 1'b0;
-      replace_r      <= 1'b0;
-      update_r       <= 1'b0;
-    end else begin
-      capture_r      <= i_capture;
-      use_analysis_r <= i_capture && i_use_analysis;
-      shift_r        <= i_shift;
-      replace_r      <= i_replace;
-      update_r       <= i_update;
-    end
-  end
-
-  assign host_rotate    = shift_r | replace_r;
-  assign capture        = capture_r | i_fuse_capture;
-  assign update         = update_r | i_fuse_update;
+  assign host_rotate    = i_shift | i_replace;
+  assign capture        = i_capture | i_fuse_capture;
+  assign update         = i_update | i_fuse_update;
   assign begin_rotation = host_rotate | i_fuse_open;
   assign begin_target   = host_rotate | i_fuse_go;
 
@@ -196,7 +175,7 @@ module cmb_chain_ctrl
     subst_bits = subst_bits_r;
     if (begin_target) begin
       pending    = 1'b1;
-      subst      = host_rotate ? replace_r : i_fuse_subst;
+      subst      = host_rotate ? i_replace : i_fuse_subst;
       start      = place.start;
       stop       = place.stop;
       subst_bits = compress(target_word, place.rows, place.cols);
@@ -239,6 +218,27 @@ module cmb_chain_ctrl
     end
   end
 
+  logic rotating_nxt;
+  logic host_nxt;
+  logic closing_nxt;
+
+  always_comb begin
+    rotating_nxt = rotating_r;
+    host_nxt     = host_r;
+    closing_nxt  = closing_r;
+    if (begin_rotation) begin
+      rotating_nxt = 1'b1;
+      host_nxt     = host_rotate;
+      closing_nxt  = host_rotate;
+    end else if (rotation_done) begin
+      rotating_nxt = 1'b0;
+      host_nxt     = 1'b0;
+      closing_nxt  = 1'b0;
+    end else if (i_fuse_close) begin
+      closing_nxt = 1'b1;
+    end
+  end
+
   assign shift_issue = (rotating_r || begin_rotation) && (issued_r < limit);
   assign take        = shift_issue && (issued_r >= start) && (issued_r < stop);
   assign issued_next = issued_r + POS_W'(shift_issue);
@@ -252,20 +252,11 @@ module cmb_chain_ctrl
       issued_r   <= '0;
       limit_r    <= '0;
     end else begin
-      issued_r <= rotation_done ? '0 : issued_next;
-      limit_r  <= limit;
-
-      if (begin_rotation) begin
-        rotating_r <= 1'b1;
-        host_r     <= host_rotate;
-        closing_r  <= host_rotate;
-      end else if (rotation_done) begin
-        rotating_r <= 1'b0;
-        host_r     <= 1'b0;
-        closing_r  <= 1'b0;
-      end else if (i_fuse_close) begin
-        closing_r <= 1'b1;
-      end
+      issued_r   <= rotation_done ? '0 : issued_next;
+      limit_r    <= limit;
+      rotating_r <= rotating_nxt;
+      host_r     <= host_nxt;
+      closing_r  <= closing_nxt;
     end
   end
 
@@ -277,6 +268,7 @@ module cmb_chain_ctrl
   logic       [CHAIN_LAT-1:0] bit_pipe_r;
   logic       [CHAIN_LAT-1:0] update_pipe_r;
   logic       [CHAIN_LAT-1:0] busy_pipe_r;  // host and hand-over commands on their way
+  logic       [CHAIN_LAT-1:0] busy_pipe_nxt;
   logic                       shift_now;
   logic                       replace_now;
   chain_cmd_t                 cmd;
@@ -284,7 +276,7 @@ module cmb_chain_ctrl
   assign cmd = '{
           shift: shift_issue,
           capture: capture,
-          use_analysis: i_fuse_capture || use_analysis_r,
+          use_analysis: i_fuse_capture || (i_capture && i_use_analysis),
           update: update,
           clear: i_fuse_clear
       };
@@ -301,12 +293,13 @@ module cmb_chain_ctrl
       replace_pipe_r <= {replace_pipe_r[CHAIN_LAT-2:0], take && subst};
       bit_pipe_r     <= {bit_pipe_r[CHAIN_LAT-2:0], subst_bits[0]};
       update_pipe_r  <= {update_pipe_r[CHAIN_LAT-2:0], update};
-      busy_pipe_r    <= {busy_pipe_r[CHAIN_LAT-2:0], capture_r || update_r};
+      busy_pipe_r    <= busy_pipe_nxt;
     end
   end
 
-  assign shift_now   = shift_pipe_r[CHAIN_LAT-1];
-  assign replace_now = replace_pipe_r[CHAIN_LAT-1];
+  assign busy_pipe_nxt = {busy_pipe_r[CHAIN_LAT-2:0], i_capture || i_update};
+  assign shift_now     = shift_pipe_r[CHAIN_LAT-1];
+  assign replace_now   = replace_pipe_r[CHAIN_LAT-1];
 
   // TARGET PASSED
   // A substituted target has passed once its last shift is issued, which for
@@ -314,12 +307,14 @@ module cmb_chain_ctrl
   // the collect register.
   logic [POS_W-1:0] done_r;
   logic [POS_W-1:0] done_next;
+  logic [POS_W-1:0] done_nxt;
   logic             passed;
   logic             at_r;
 
   assign done_next     = done_r + POS_W'(shift_now);
   assign passed        = pending && (subst ? issue_last : (done_next >= stop));
   assign rotation_done = rotating_r && closing_r && (done_r == ROTATION_POS);
+  assign done_nxt      = rotation_done ? '0 : done_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,7 +331,7 @@ module cmb_chain_ctrl
     end else begin
       pending_r    <= pending && !passed;
       at_r         <= passed;
-      done_r       <= rotation_done ? '0 : done_next;
+      done_r       <= done_nxt;
       subst_r      <= subst;
       start_r      <= start;
       stop_r       <= stop;
@@ -347,6 +342,39 @@ module cmb_chain_ctrl
         rows_r         <= place.rows;
         cols_r         <= place.cols;
       end
+    end
+  end
+
+  // FUSE ANSWERS
+  // The answers leave flops, set from the next state, so they read exactly as
+  // the state they report and the fuse controller's decode sees no logic here.
+  logic fuse_at_r;
+  logic fuse_closed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fuse_at_r     <= 1'b0;
+      fuse_closed_r <= 1'b0;
+    end else begin
+      fuse_at_r     <= passed && !host_nxt;
+      fuse_closed_r <= rotating_nxt && closing_nxt && (done_nxt == ROTATION_POS) && !host_nxt;
+    end
+  end
+
+  // BUSY AND ROTATING
+  // Both leave flops set from the next state. The commands that sit in the
+  // repair controller's command register are not seen here, so that
+  // controller adds them to its own view of busy and rotating.
+  logic rotating_host_r;
+  logic busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotating_host_r <= 1'b0;
+      busy_r          <= 1'b0;
+    end else begin
+      rotating_host_r <= rotating_nxt && host_nxt;
+      busy_r          <= (rotating_nxt && host_nxt) || (busy_pipe_nxt != '0);
     end
   end
 
@@ -436,12 +464,12 @@ module cmb_chain_ctrl
   assign o_window_valid = window_valid_r;
   assign o_captured     = captured_r;
   assign o_valid        = valid_r;
-  assign o_rotating     = (rotating_r && host_r) || host_rotate;
-  assign o_busy         = o_rotating || capture_r || update_r || (busy_pipe_r != '0);
+  assign o_rotating     = rotating_host_r;
+  assign o_busy         = busy_r;
   assign o_applied      = update_pipe_r[CHAIN_LAT-1];
-  assign o_fuse_at      = at_r && !host_r;
+  assign o_fuse_at      = fuse_at_r;
   assign o_fuse_word    = collected;
-  assign o_fuse_closed  = rotation_done && !host_r;
+  assign o_fuse_closed  = fuse_closed_r;
   assign o_cmd          = cmd;
   assign o_serial       = out_r;
 
@@ -485,13 +513,24 @@ module cmb_chain_ctrl
     end
   end
 
+  a_busy_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rotating == (rotating_r && host_r)) &&
+    (o_busy == ((rotating_r && host_r) || (busy_pipe_r != '0))))
+  else $error("cmb_chain_ctrl: busy or rotating flop differs from the state");
+
+  a_fuse_answers_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_fuse_at == (at_r && !host_r)) && (o_fuse_closed == (rotation_done && !host_r)))
+  else $error("cmb_chain_ctrl: fuse answer flop differs from the state");
+
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {
-        capture_r,
-        shift_r,
-        replace_r,
-        update_r,
+        i_capture,
+        i_shift,
+        i_replace,
+        i_update,
         i_fuse_clear,
         i_fuse_capture,
         i_fuse_update,
@@ -509,16 +548,16 @@ module cmb_chain_ctrl
   // The hand-over issues its update in the cycle after its capture, which the
   // tree delivers in order.
   a_command_outside_rotation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (capture_r || update_r) |-> !rotating_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_capture || i_update) |-> !rotating_r)
   else $error("cmb_chain_ctrl: capture or update during a rotation");
 
   a_update_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r |-> valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> valid_r)
   else $error("cmb_chain_ctrl: UPDATE of chain contents that are not valid");
 
   a_window_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_inst_write || (i_window_write != '0)) |-> !o_rotating)
+    (i_inst_write || (i_window_write != '0)) |-> !(o_rotating || host_rotate))
   else $error("cmb_chain_ctrl: window or CHAIN_INST written during a rotation");
 
   a_valid_rise :

@@ -135,6 +135,10 @@ module cmb_fuse_ctrl
   logic         [      INST_W-1:0] walk_target;
   repair_word_t                    walk_word;
   logic                            walk_close;
+  logic                            walk_open_nxt;
+  logic                            walk_go_nxt;
+  logic                            walk_close_nxt;
+  logic         [      INST_W-1:0] walk_target_nxt;
   logic                            prog_start;
   logic                            prog_done;
   fuse_result_e                    prog_result;
@@ -143,6 +147,10 @@ module cmb_fuse_ctrl
   logic                            prog_go;
   logic         [      INST_W-1:0] prog_target;
   logic                            prog_close;
+  logic                            prog_open_nxt;
+  logic                            prog_go_nxt;
+  logic                            prog_close_nxt;
+  logic         [      INST_W-1:0] prog_target_nxt;
   logic                            prog_req_valid;
   logic                            prog_req_pgm;
   logic         [ FUSE_ADDR_W-1:0] prog_req_addr;
@@ -154,38 +162,67 @@ module cmb_fuse_ctrl
   fuse_read_t                      rd;
   logic                            pgm_done;
 
-  // REGISTER ACCESS
-  logic                            reg_hit;
-  logic                            reg_write;
-  logic                            reg_read_only;
-  logic         [       CMD_W-1:0] cmd_bits;
-  logic                            cmd_multiple;
-  logic                            cmd_blocked;
-  logic                            cmd_refused;
-  logic                            cmd_accept;
-  logic                            reg_err;
-  logic         [  REG_DATA_W-1:0] read_value;
+  // REQUEST REGISTER
+  reg_req_t                        req_r;
 
-  assign reg_hit = i_reg_req.valid
-                && (i_reg_req.addr >= ADDR_CMD) && (i_reg_req.addr <= ADDR_IMAGE);
-  assign reg_read_only = (i_reg_req.addr == ADDR_STATUS) || (i_reg_req.addr == ADDR_RDATA)
-                      || (i_reg_req.addr == ADDR_RCHECK) || (i_reg_req.addr == ADDR_IMAGE);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_r <= '0;
+    else req_r <= i_reg_req;
+  end
+
+  // STATE OF OTHER UNITS
+  // The repair controller drives these from logic, so they enter flops here
+  // first. The extra cycle is never seen, because a command comes R cycles
+  // after the previous access and the chain stays idle while this unit works.
+  logic                chain_busy_r;
+  logic                ra_valid_r;
+  logic [NUM_INST-1:0] prog_qualify_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_busy_r   <= 1'b0;
+      ra_valid_r     <= 1'b0;
+      prog_qualify_r <= '0;
+    end else begin
+      chain_busy_r   <= i_chain_busy;
+      ra_valid_r     <= i_ra_valid;
+      prog_qualify_r <= i_prog_qualify;
+    end
+  end
+
+  // REGISTER ACCESS
+  reg_rsp_t                  rsp_nxt;
+  reg_rsp_t                  rsp_r;
+  logic                      reg_hit;
+  logic                      reg_write;
+  logic                      reg_read_only;
+  logic     [     CMD_W-1:0] cmd_bits;
+  logic                      cmd_multiple;
+  logic                      cmd_blocked;
+  logic                      cmd_refused;
+  logic                      cmd_accept;
+  logic                      reg_err;
+  logic     [REG_DATA_W-1:0] read_value;
+
+  assign reg_hit = req_r.valid && (req_r.addr >= ADDR_CMD) && (req_r.addr <= ADDR_IMAGE);
+  assign reg_read_only = (req_r.addr == ADDR_STATUS) || (req_r.addr == ADDR_RDATA)
+                      || (req_r.addr == ADDR_RCHECK) || (req_r.addr == ADDR_IMAGE);
 
   // Commands wait for the run, the chain and this block. A write of 0 does
   // nothing and is not refused.
-  assign cmd_bits = i_reg_req.wdata[CMD_W-1:0];
+  assign cmd_bits = req_r.wdata[CMD_W-1:0];
   assign cmd_multiple = !at_most_one(64'(cmd_bits));
-  assign cmd_blocked = (cmd_bits != '0) && (i_run_busy || i_chain_busy || o_busy);
-  assign cmd_refused = cmd_multiple || cmd_blocked || (cmd_bits[FUSE_PROGRAM] && !i_ra_valid);
+  assign cmd_blocked = (cmd_bits != '0) && (i_run_busy || chain_busy_r || o_busy);
+  assign cmd_refused = cmd_multiple || cmd_blocked || (cmd_bits[FUSE_PROGRAM] && !ra_valid_r);
 
-  assign reg_err = reg_hit && i_reg_req.write
-                && (reg_read_only || ((i_reg_req.addr == ADDR_CMD) && cmd_refused));
-  assign reg_write = reg_hit && i_reg_req.write && !reg_err;
-  assign cmd_accept = reg_write && (i_reg_req.addr == ADDR_CMD) && (cmd_bits != '0);
+  assign reg_err = reg_hit && req_r.write
+                && (reg_read_only || ((req_r.addr == ADDR_CMD) && cmd_refused));
+  assign reg_write = reg_hit && req_r.write && !reg_err;
+  assign cmd_accept = reg_write && (req_r.addr == ADDR_CMD) && (cmd_bits != '0);
 
   always_comb begin
     read_value = '0;
-    unique case (i_reg_req.addr)
+    unique case (req_r.addr)
       ADDR_STATUS: begin
         read_value[0]     = o_busy;
         read_value[1]     = pending_r;
@@ -222,11 +259,18 @@ module cmb_fuse_ctrl
   end
 
   always_comb begin
-    o_reg_rsp       = REG_RSP_NONE;
-    o_reg_rsp.hit   = reg_hit;
-    o_reg_rsp.err   = reg_err;
-    o_reg_rsp.rdata = reg_hit ? read_value : '0;
+    rsp_nxt       = REG_RSP_NONE;
+    rsp_nxt.hit   = reg_hit;
+    rsp_nxt.err   = reg_err;
+    rsp_nxt.rdata = reg_hit ? read_value : '0;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_r <= REG_RSP_NONE;
+    else rsp_r <= rsp_nxt;
+  end
+
+  assign o_reg_rsp = rsp_r;
 
   // SETTINGS
   always_ff @(posedge i_clk) begin
@@ -237,14 +281,14 @@ module cmb_fuse_ctrl
       pulse_len_r  <= PULSE_RESET;
       read_addr_r  <= '0;
     end else if (reg_write) begin
-      unique case (i_reg_req.addr)
+      unique case (req_r.addr)
         ADDR_RETRY: begin
-          retry_load_r <= i_reg_req.wdata[3:0];
-          retry_pgm_r  <= i_reg_req.wdata[11:8];
+          retry_load_r <= req_r.wdata[3:0];
+          retry_pgm_r  <= req_r.wdata[11:8];
         end
-        ADDR_SENSE: sense_len_r <= i_reg_req.wdata[SENSE_W-1:0];
-        ADDR_PULSE: pulse_len_r <= i_reg_req.wdata[PULSE_W-1:0];
-        ADDR_ADDR: read_addr_r <= i_reg_req.wdata[FUSE_ADDR_W-1:0];
+        ADDR_SENSE: sense_len_r <= req_r.wdata[SENSE_W-1:0];
+        ADDR_PULSE: pulse_len_r <= req_r.wdata[PULSE_W-1:0];
+        ADDR_ADDR: read_addr_r <= req_r.wdata[FUSE_ADDR_W-1:0];
         default: ;
       endcase
     end
@@ -337,7 +381,7 @@ module cmb_fuse_ctrl
 
       CTRL_SETTLE: begin
         if (settle_r != '0) settle_nxt = settle_r - 1'b1;
-        else if (!i_chain_busy) state_nxt = CTRL_DONE;
+        else if (!chain_busy_r) state_nxt = CTRL_DONE;
       end
 
       CTRL_DONE: state_nxt = CTRL_IDLE;
@@ -419,53 +463,61 @@ module cmb_fuse_ctrl
   assign prog_position = (job_r == JOB_RECOVER) ? scan.recover_pos : scan.image_end;
 
   cmb_fuse_walk u_walk (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (walk_start),
-      .i_stage    (load_job),
-      .o_done     (walk_done),
-      .o_scan     (scan),
-      .o_req_valid(walk_req_valid),
-      .i_req_ready(port_req_ready),
-      .o_req_addr (walk_req_addr),
-      .i_rd_valid (rd_valid),
-      .i_rd       (rd),
-      .o_open     (walk_open),
-      .o_go       (walk_go),
-      .o_target   (walk_target),
-      .o_word     (walk_word),
-      .i_at       (i_fuse_at && (state_r == CTRL_WALK)),
-      .o_close    (walk_close),
-      .i_closed   (i_fuse_closed && (state_r == CTRL_WALK))
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (walk_start),
+      .i_stage     (load_job),
+      .o_done      (walk_done),
+      .o_scan      (scan),
+      .o_req_valid (walk_req_valid),
+      .i_req_ready (port_req_ready),
+      .o_req_addr  (walk_req_addr),
+      .i_rd_valid  (rd_valid),
+      .i_rd        (rd),
+      .o_open      (walk_open),
+      .o_go        (walk_go),
+      .o_target    (walk_target),
+      .o_word      (walk_word),
+      .i_at        (i_fuse_at && (state_r == CTRL_WALK)),
+      .o_close     (walk_close),
+      .i_closed    (i_fuse_closed && (state_r == CTRL_WALK)),
+      .o_open_nxt  (walk_open_nxt),
+      .o_go_nxt    (walk_go_nxt),
+      .o_close_nxt (walk_close_nxt),
+      .o_target_nxt(walk_target_nxt)
   );
 
   cmb_fuse_prog u_prog (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (prog_start),
-      .i_recover  (job_r == JOB_RECOVER),
-      .i_commit   (scan.partial_commit),
-      .i_position (prog_position),
-      .i_retry    (retry_pgm_r),
-      .o_done     (prog_done),
-      .o_result   (prog_result),
-      .i_qualify  (i_prog_qualify),
-      .o_capture  (prog_capture),
-      .o_open     (prog_open),
-      .o_go       (prog_go),
-      .o_target   (prog_target),
-      .i_at       (i_fuse_at && (state_r == CTRL_PROG)),
-      .i_word     (i_fuse_word),
-      .o_close    (prog_close),
-      .i_closed   (i_fuse_closed && (state_r == CTRL_PROG)),
-      .o_req_valid(prog_req_valid),
-      .i_req_ready(port_req_ready),
-      .o_req_pgm  (prog_req_pgm),
-      .o_req_addr (prog_req_addr),
-      .o_req_bit  (prog_req_bit),
-      .i_rd_valid (rd_valid),
-      .i_rd       (rd),
-      .i_pgm_done (pgm_done)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (prog_start),
+      .i_recover   (job_r == JOB_RECOVER),
+      .i_commit    (scan.partial_commit),
+      .i_position  (prog_position),
+      .i_retry     (retry_pgm_r),
+      .o_done      (prog_done),
+      .o_result    (prog_result),
+      .i_qualify   (prog_qualify_r),
+      .o_capture   (prog_capture),
+      .o_open      (prog_open),
+      .o_go        (prog_go),
+      .o_target    (prog_target),
+      .i_at        (i_fuse_at && (state_r == CTRL_PROG)),
+      .i_word      (i_fuse_word),
+      .o_close     (prog_close),
+      .i_closed    (i_fuse_closed && (state_r == CTRL_PROG)),
+      .o_open_nxt  (prog_open_nxt),
+      .o_go_nxt    (prog_go_nxt),
+      .o_close_nxt (prog_close_nxt),
+      .o_target_nxt(prog_target_nxt),
+      .o_req_valid (prog_req_valid),
+      .i_req_ready (port_req_ready),
+      .o_req_pgm   (prog_req_pgm),
+      .o_req_addr  (prog_req_addr),
+      .o_req_bit   (prog_req_bit),
+      .i_rd_valid  (rd_valid),
+      .i_rd        (rd),
+      .i_pgm_done  (pgm_done)
   );
 
   // Only the unit of the current state requests. The walk asks for its first
@@ -497,23 +549,70 @@ module cmb_fuse_ctrl
       .o_fuse_bit  (o_fuse_bit)
   );
 
+  // CHAIN REQUESTS
+  // The walk's and the programming unit's requests are merged here into
+  // flops, from the values that their own request flops take next, so the
+  // chain controller sees no logic of this unit and no extra cycle.
+  logic              chain_open_r;
+  logic              chain_go_r;
+  logic              chain_close_r;
+  logic              chain_subst_r;
+  logic [INST_W-1:0] chain_target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_open_r   <= 1'b0;
+      chain_go_r     <= 1'b0;
+      chain_close_r  <= 1'b0;
+      chain_subst_r  <= 1'b1;
+      chain_target_r <= '0;
+    end else begin
+      chain_open_r   <= walk_open_nxt || prog_open_nxt;
+      chain_go_r     <= walk_go_nxt || prog_go_nxt;
+      chain_close_r  <= walk_close_nxt || prog_close_nxt;
+      chain_subst_r  <= (state_nxt != CTRL_PROG);
+      chain_target_r <= (state_nxt == CTRL_PROG) ? prog_target_nxt : walk_target_nxt;
+    end
+  end
+
+  // BUSY AND INTERRUPT
+  // Both leave flops set from the next state. The pending flag changes only
+  // while the core is out of reset, and the state is idle in reset.
+  logic busy_r;
+  logic irq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      busy_r <= 1'b1;
+    end else if (!i_rst_n) begin
+      busy_r <= pending_r;
+    end else begin
+      busy_r <= (pending_r && !(load_end && (job_r == JOB_POWER_ON))) || (state_nxt != CTRL_IDLE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) irq_r <= 1'b0;
+    else irq_r <= (state_nxt == CTRL_DONE);
+  end
+
   // OUTPUTS
   // Each unit holds its chain requests low outside its own state.
   assign o_fuse_clear   = clear_r;
   assign o_fuse_capture = prog_capture;
   assign o_fuse_update  = update_r;
-  assign o_fuse_open    = walk_open || prog_open;
-  assign o_fuse_go      = walk_go || prog_go;
-  assign o_fuse_target  = (state_r == CTRL_PROG) ? prog_target : walk_target;
+  assign o_fuse_open    = chain_open_r;
+  assign o_fuse_go      = chain_go_r;
+  assign o_fuse_target  = chain_target_r;
   assign o_fuse_word    = walk_word;
-  assign o_fuse_subst   = (state_r != CTRL_PROG);
-  assign o_fuse_close   = walk_close || prog_close;
-  assign o_irq          = (state_r == CTRL_DONE) && i_rst_n;
-  assign o_busy         = pending_r || (state_r != CTRL_IDLE);
+  assign o_fuse_subst   = chain_subst_r;
+  assign o_fuse_close   = chain_close_r;
+  assign o_irq          = irq_r;
+  assign o_busy         = busy_r;
   assign o_repair_valid = repair_valid_r;
 
   logic unused;
-  assign unused = ^{i_reg_req.wdata[REG_DATA_W-1:16], read_word_r.data};
+  assign unused = ^{req_r.wdata[REG_DATA_W-1:16], read_word_r.data};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -656,6 +755,20 @@ module cmb_fuse_ctrl
 
   a_pending_means_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> o_busy);
+
+  a_chain_requests_merged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_fuse_open == (walk_open || prog_open)) && (o_fuse_go == (walk_go || prog_go)) &&
+    (o_fuse_close == (walk_close || prog_close)) && (o_fuse_subst == (state_r != CTRL_PROG)) &&
+    (o_fuse_target == ((state_r == CTRL_PROG) ? prog_target : walk_target)))
+  else $error("cmb_fuse_ctrl: chain request flops differ from the units' requests");
+
+  a_busy_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy == (pending_r || (state_r != CTRL_IDLE)));
+
+  a_irq_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == (state_r == CTRL_DONE));
 
   // FUSE_STATUS.attempts holds at 15, and the count behind it never passes 16
   logic [RETRY_W-1:0] attempts_seen;

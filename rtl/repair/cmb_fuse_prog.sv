@@ -25,9 +25,13 @@ module cmb_fuse_prog
     output logic                        o_go,
     output logic         [  INST_W-1:0] o_target,
     input  logic                        i_at,
-    input  repair_word_t                i_word,     // collected segment, valid with i_at
+    input  repair_word_t                i_word,       // collected segment, valid with i_at
     output logic                        o_close,
     input  logic                        i_closed,
+    output logic                        o_open_nxt,   // chain requests of the next cycle
+    output logic                        o_go_nxt,
+    output logic                        o_close_nxt,
+    output logic         [  INST_W-1:0] o_target_nxt,
 
     // port
     output logic                         o_req_valid,
@@ -483,6 +487,10 @@ module cmb_fuse_prog
   assign o_go = go_r;
   assign o_target = go_target_r;
   assign o_close = close_r;
+  assign o_open_nxt = open_set;
+  assign o_go_nxt = go_set;
+  assign o_close_nxt = close_set;
+  assign o_target_nxt = go_set ? next_inst : go_target_r;
 
   logic unused;
   assign unused = ^{i_rd.corrected, qualify_count[6]};

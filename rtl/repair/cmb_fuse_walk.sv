@@ -28,7 +28,13 @@ module cmb_fuse_walk
     output repair_word_t              o_word,
     input  logic                      i_at,
     output logic                      o_close,
-    input  logic                      i_closed
+    input  logic                      i_closed,
+
+    // chain requests of the next cycle, for the fuse controller's flops
+    output logic              o_open_nxt,
+    output logic              o_go_nxt,
+    output logic              o_close_nxt,
+    output logic [INST_W-1:0] o_target_nxt
 );
 
   typedef enum logic [2:0] {
@@ -511,6 +517,10 @@ module cmb_fuse_walk
   assign o_target = target_r;
   assign o_word = word_r;
   assign o_close = close_r;
+  assign o_open_nxt = open_set;
+  assign o_go_nxt = go_set;
+  assign o_close_nxt = close_set;
+  assign o_target_nxt = go_set ? inst_r : target_r;
 
   logic unused;
   assign unused = ^{i_rd.corrected, i_rd.data[FUSE_DATA_W-1:REPAIR_W-2*FUSE_DATA_W]};

@@ -179,15 +179,25 @@ module cmb_repair_ctrl
     end
   end
 
+  // REQUEST REGISTER
+  reg_req_t req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_r <= '0;
+    else req_r <= i_reg_req;
+  end
+
   // REGISTER DECODE
+  logic                  chain_busy;  // chain controller and command register
+  logic                  chain_rotating;
   logic                  req_write;
   logic [REG_ADDR_W-1:0] req_addr;
   logic [REG_DATA_W-1:0] req_wdata;
   logic                  ra_valid_view;
 
-  assign req_write = i_reg_req.valid & i_reg_req.write;
-  assign req_addr = i_reg_req.addr;
-  assign req_wdata = i_reg_req.wdata;
+  assign req_write = req_r.valid & req_r.write;
+  assign req_addr = req_r.addr;
+  assign req_wdata = req_r.wdata;
   assign ra_valid_view = valid_r & !run_rise & !run_cut;
 
   // Chain commands
@@ -205,12 +215,32 @@ module cmb_repair_ctrl
                              (chain_cmd[CHAIN_UPDATE] && !i_chain_valid);
   assign chain_cmd_accept = chain_cmd_write && !chain_cmd_refused;
 
-  // The window and CHAIN_INST hold still while a rotation uses them.
-  assign o_chain_window_write[0] = req_write && !i_chain_rotating && (req_addr == REG_CHAIN_WORD0);
-  assign o_chain_window_write[1] = req_write && !i_chain_rotating && (req_addr == REG_CHAIN_WORD1);
-  assign o_chain_window_write[2] = req_write && !i_chain_rotating && (req_addr == REG_CHAIN_WORD2);
-  assign o_chain_inst_write = req_write && !i_chain_rotating && (req_addr == REG_CHAIN_INST);
-  assign o_chain_wdata = req_wdata;
+  // The window and CHAIN_INST hold still while a rotation uses them. Their
+  // writes leave flops and reach the chain controller one cycle after they are
+  // performed.
+  logic                   inst_write_r;
+  logic [CHAIN_WORDS-1:0] window_write_r;
+  logic [ REG_DATA_W-1:0] chain_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inst_write_r   <= 1'b0;
+      window_write_r <= '0;
+    end else begin
+      inst_write_r      <= req_write && !chain_rotating && (req_addr == REG_CHAIN_INST);
+      window_write_r[0] <= req_write && !chain_rotating && (req_addr == REG_CHAIN_WORD0);
+      window_write_r[1] <= req_write && !chain_rotating && (req_addr == REG_CHAIN_WORD1);
+      window_write_r[2] <= req_write && !chain_rotating && (req_addr == REG_CHAIN_WORD2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chain_wdata_r <= req_wdata;
+  end
+
+  assign o_chain_inst_write   = inst_write_r;
+  assign o_chain_window_write = window_write_r;
+  assign o_chain_wdata        = chain_wdata_r;
 
   // RETEST HAND-OVER
   typedef enum logic [2:0] {
@@ -258,7 +288,7 @@ module cmb_repair_ctrl
         end
         HO_APPLY: begin
           if (handover_stop) handover_r <= HO_IDLE;
-          else if (!i_chain_busy) handover_r <= HO_GO;
+          else if (!chain_busy) handover_r <= HO_GO;
         end
         HO_GO:   handover_r <= HO_IDLE;
         default: handover_r <= HO_IDLE;
@@ -266,15 +296,56 @@ module cmb_repair_ctrl
     end
   end
 
-  assign o_retest_go = (handover_r == HO_GO) && !handover_stop;
+  // The go leaves a flop and stays up under an ABORT in its own cycle, which
+  // the sequencer takes first.
+  logic retest_go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retest_go_r <= 1'b0;
+    else retest_go_r <= (handover_r == HO_APPLY) && !handover_stop && !chain_busy;
+  end
+
+  assign o_retest_go = retest_go_r;
 
   // CHAIN COMMANDS
-  assign o_chain_capture = (chain_cmd_accept && chain_cmd[CHAIN_CAPTURE]) || handover_capture;
-  assign o_chain_use_analysis = handover_capture || ra_valid_view;
-  assign o_chain_shift = chain_cmd_accept && chain_cmd[CHAIN_SHIFT];
-  assign o_chain_replace = chain_cmd_accept && chain_cmd[CHAIN_REPLACE];
-  assign o_chain_update = (chain_cmd_accept && chain_cmd[CHAIN_UPDATE]) || handover_update;
-  assign o_chain_busy = i_chain_busy || handover_busy;
+  // Commands leave a register. The chain controller's busy and rotating flags
+  // do not yet count a command held here, so both are completed with it.
+  logic capture_nxt;
+  logic use_analysis_nxt;
+  logic capture_cmd_r;
+  logic use_analysis_cmd_r;
+  logic shift_cmd_r;
+  logic replace_cmd_r;
+  logic update_cmd_r;
+
+  assign capture_nxt = (chain_cmd_accept && chain_cmd[CHAIN_CAPTURE]) || handover_capture;
+  assign use_analysis_nxt = handover_capture || ra_valid_view;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_cmd_r      <= 1'b0;
+      use_analysis_cmd_r <= 1'b0;
+      shift_cmd_r        <= 1'b0;
+      replace_cmd_r      <= 1'b0;
+      update_cmd_r       <= 1'b0;
+    end else begin
+      capture_cmd_r      <= capture_nxt;
+      use_analysis_cmd_r <= capture_nxt && use_analysis_nxt;
+      shift_cmd_r        <= chain_cmd_accept && chain_cmd[CHAIN_SHIFT];
+      replace_cmd_r      <= chain_cmd_accept && chain_cmd[CHAIN_REPLACE];
+      update_cmd_r       <= (chain_cmd_accept && chain_cmd[CHAIN_UPDATE]) || handover_update;
+    end
+  end
+
+  assign chain_rotating = i_chain_rotating || shift_cmd_r || replace_cmd_r;
+  assign chain_busy = i_chain_busy || chain_rotating || capture_cmd_r || update_cmd_r;
+
+  assign o_chain_capture = capture_cmd_r;
+  assign o_chain_use_analysis = use_analysis_cmd_r;
+  assign o_chain_shift = shift_cmd_r;
+  assign o_chain_replace = replace_cmd_r;
+  assign o_chain_update = update_cmd_r;
+  assign o_chain_busy = chain_busy || handover_busy;
 
   // REGISTER READ
   typedef logic [MAX_INST-1:0][VERDICT_W-1:0] verdict_regs_t;
@@ -347,16 +418,27 @@ module cmb_repair_ctrl
     endcase
   end
 
+  // RESPONSE REGISTER
+  reg_rsp_t rsp_nxt;
+  reg_rsp_t rsp_r;
+
   always_comb begin
-    o_reg_rsp       = REG_RSP_NONE;
-    o_reg_rsp.hit   = i_reg_req.valid && mapped;
-    o_reg_rsp.rdata = read_value;
-    if (req_write && mapped) begin
-      o_reg_rsp.err = read_only ||
-                      ((req_addr == REG_CHAIN_CTRL) && chain_cmd_refused) ||
-                      ((req_addr != REG_CHAIN_CTRL) && i_chain_rotating);
+    rsp_nxt = REG_RSP_NONE;
+    if (req_r.valid && mapped) begin
+      rsp_nxt.hit = 1'b1;
+      rsp_nxt.rdata = read_value;
+      rsp_nxt.err = req_r.write && (read_only ||
+                    ((req_addr == REG_CHAIN_CTRL) && chain_cmd_refused) ||
+                    ((req_addr != REG_CHAIN_CTRL) && chain_rotating));
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_r <= REG_RSP_NONE;
+    else rsp_r <= rsp_nxt;
+  end
+
+  assign o_reg_rsp  = rsp_r;
 
   assign o_ra_valid = ra_valid_view;
 
@@ -381,9 +463,9 @@ module cmb_repair_ctrl
   always_comb begin
     for (int unsigned i = 0; i < NUM_INST; i++) begin
       latest_verdict[i] = retest_run_r ? retest_verdict_r[i] : test_verdict_r[i];
-      rule_merged[i] = o_chain_use_analysis &&
+      rule_merged[i] = use_analysis_nxt &&
                        ((latest_verdict[i] == RA_CLEAN) || (latest_verdict[i] == RA_REPAIRABLE));
-      local_merged[i] = o_chain_use_analysis && i_ra_valid[i] &&
+      local_merged[i] = use_analysis_nxt && i_ra_valid[i] &&
                         ((i_ra_verdict[i] == RA_CLEAN) || (i_ra_verdict[i] == RA_REPAIRABLE));
       landed_merged[i] = analysis_q_r[CAPTURE_LAT-1] && i_ra_valid[i] &&
                          ((i_ra_verdict[i] == RA_CLEAN) || (i_ra_verdict[i] == RA_REPAIRABLE));
@@ -396,8 +478,8 @@ module cmb_repair_ctrl
       capture_q_r  <= '0;
       analysis_q_r <= '0;
     end else begin
-      capture_q_r  <= {capture_q_r[CAPTURE_LAT-2:0], o_chain_capture};
-      analysis_q_r <= {analysis_q_r[CAPTURE_LAT-2:0], o_chain_capture && o_chain_use_analysis};
+      capture_q_r  <= {capture_q_r[CAPTURE_LAT-2:0], capture_nxt};
+      analysis_q_r <= {analysis_q_r[CAPTURE_LAT-2:0], capture_nxt && use_analysis_nxt};
     end
   end
 
@@ -429,7 +511,7 @@ module cmb_repair_ctrl
 
   a_capture_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chain_capture |-> (local_merged == rule_merged))
+    capture_nxt |-> (local_merged == rule_merged))
   else $error("segments would capture other words than the verdicts name");
 
   // A capture taken while RA_STATUS.valid reads 0 carries use_analysis low, so
@@ -439,7 +521,7 @@ module cmb_repair_ctrl
   // at acceptance.
   a_capture_one_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_chain_capture && o_chain_use_analysis) |-> ((sel_r & ~i_ra_valid) == '0))
+    (capture_nxt && use_analysis_nxt) |-> ((sel_r & ~i_ra_valid) == '0))
   else $error("capture chose the analysis before every selected instance finished");
 
   a_capture_lands_as_chosen :
@@ -451,9 +533,13 @@ module cmb_repair_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retest_go |-> ($past(
       handover_r == HO_APPLY
   ) && $past(
-      !i_chain_busy
+      !chain_busy
   )))
   else $error("retest started before the update reached the wrappers");
+
+  a_retest_go_in_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retest_go == (handover_r == HO_GO))
+  else $error("retest go outside the go step");
 
   a_pass_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_end |-> handover_r == HO_IDLE)
@@ -466,6 +552,12 @@ module cmb_repair_ctrl
   a_err_only_on_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.err |-> o_reg_rsp.hit)
   else $error("error answered for an address of another block");
+
+  a_response_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.hit |-> $past(
+      i_reg_req.valid, 2
+  ))
+  else $error("response without a request two cycles earlier");
 
   a_no_command_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_cmd_accept |-> !i_run_busy)

@@ -84,6 +84,8 @@ module cmb_rom_ctrl
   // REGISTERS
   logic [  SIG_W-1:0]            poly_r;
   logic [NUM_ROM-1:0]            sel_r;
+  logic                          sel_empty_r;  // ROM_SEL is 0
+  logic [DEPTH_W-1:0]            sweep_len_r;
   logic [NUM_ROM-1:0][SIG_W-1:0] exp_r;
   logic [NUM_ROM-1:0][SIG_W-1:0] sig_r;
   logic [NUM_ROM-1:0]            status_swept_r;
@@ -118,35 +120,56 @@ module cmb_rom_ctrl
   // SIGNATURE CHECK
   // The compare can be registered, because the last word is folded at least
   // four cycles before the done pulse.
+  logic [NUM_ROM-1:0] differ_nxt;
   logic [NUM_ROM-1:0] differ_r;
+  logic               mismatch_r;
 
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_ROM; r++) differ_nxt[r] = swept[r] && (misr[r] != exp_r[r]);
+  end
+
+  // The mismatch flag is read with the done pulse only, and a ROM run is
+  // already running in the cycle before it, so the run flag is taken one
+  // cycle early to let the flag leave a flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      differ_r <= '0;
+      differ_r   <= '0;
+      mismatch_r <= 1'b0;
     end else begin
-      for (int unsigned r = 0; r < NUM_ROM; r++) differ_r[r] <= swept[r] && (misr[r] != exp_r[r]);
+      differ_r   <= differ_nxt;
+      mismatch_r <= i_rom_run && (differ_nxt != '0);
     end
   end
 
-  assign o_mismatch  = i_rom_run && (differ_r != '0);
-  assign o_sel_empty = (sel_r == '0);
-  assign o_sweep_len = SWEEP_LEN[sel_r];
+  assign o_mismatch  = mismatch_r;
+  assign o_sel_empty = sel_empty_r;
+  assign o_sweep_len = sweep_len_r;
+
+  // REQUEST REGISTER
+  reg_req_t req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_r <= '0;
+    else req_r <= i_reg_req;
+  end
 
   // REGISTER DECODE
-  logic                  blk_hit;
-  logic [           3:0] offset;
-  logic                  sig_hit;
-  logic                  exp_hit;
-  logic [ ROM_IDX_W-1:0] entry;
-  logic                  entry_built;
-  logic                  writable;
-  logic                  run_changing;
-  logic [REG_DATA_W-1:0] read_value;
-  logic                  mapped;
-  logic                  write_en;
+  reg_rsp_t                  rsp_nxt;
+  reg_rsp_t                  rsp_r;
+  logic                      blk_hit;
+  logic     [           3:0] offset;
+  logic                      sig_hit;
+  logic                      exp_hit;
+  logic     [ ROM_IDX_W-1:0] entry;
+  logic                      entry_built;
+  logic                      writable;
+  logic                      run_changing;
+  logic     [REG_DATA_W-1:0] read_value;
+  logic                      mapped;
+  logic                      write_en;
 
-  assign blk_hit     = (i_reg_req.addr[REG_ADDR_W-1:4] == REG_ROM_BASE[REG_ADDR_W-1:4]);
-  assign offset      = i_reg_req.addr[3:0];
+  assign blk_hit     = (req_r.addr[REG_ADDR_W-1:4] == REG_ROM_BASE[REG_ADDR_W-1:4]);
+  assign offset      = req_r.addr[3:0];
   assign sig_hit     = (offset[3:2] == 2'b10);
   assign exp_hit     = (offset[3:2] == 2'b11);
   assign entry       = offset[ROM_IDX_W-1:0];
@@ -183,29 +206,42 @@ module cmb_rom_ctrl
   end
 
   always_comb begin
-    o_reg_rsp = REG_RSP_NONE;
-    o_reg_rsp.hit = i_reg_req.valid && blk_hit && mapped;
-    o_reg_rsp.err = o_reg_rsp.hit && i_reg_req.write && (!writable || (run_changing && i_run_busy));
-    o_reg_rsp.rdata = o_reg_rsp.hit ? read_value : '0;
+    rsp_nxt = REG_RSP_NONE;
+    rsp_nxt.hit = req_r.valid && blk_hit && mapped;
+    rsp_nxt.err = rsp_nxt.hit && req_r.write && (!writable || (run_changing && i_run_busy));
+    rsp_nxt.rdata = rsp_nxt.hit ? read_value : '0;
   end
 
-  assign write_en = o_reg_rsp.hit && i_reg_req.write && !o_reg_rsp.err;
+  assign write_en = rsp_nxt.hit && req_r.write && !rsp_nxt.err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_r <= REG_RSP_NONE;
+    else rsp_r <= rsp_nxt;
+  end
+
+  assign o_reg_rsp = rsp_r;
 
   // REGISTER UPDATE
+  // The selection's empty flag and sweep length follow ROM_SEL as it is
+  // written, so the sequencer reads them from flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      poly_r <= MISR_POLY_RESET;
-      sel_r  <= '1;
-      exp_r  <= '0;
+      poly_r      <= MISR_POLY_RESET;
+      sel_r       <= '1;
+      sel_empty_r <= 1'b0;
+      sweep_len_r <= SWEEP_LEN[SEL_COMBOS-1];
+      exp_r       <= '0;
     end else if (write_en) begin
       if (offset == OFS_POLY) begin
-        poly_r <= i_reg_req.wdata;
+        poly_r <= req_r.wdata;
       end
       if (offset == OFS_SEL) begin
-        sel_r <= i_reg_req.wdata[NUM_ROM-1:0];
+        sel_r       <= req_r.wdata[NUM_ROM-1:0];
+        sel_empty_r <= (req_r.wdata[NUM_ROM-1:0] == '0);
+        sweep_len_r <= SWEEP_LEN[req_r.wdata[NUM_ROM-1:0]];
       end
       if (exp_hit && entry_built) begin
-        exp_r[entry] <= i_reg_req.wdata;
+        exp_r[entry] <= req_r.wdata;
       end
     end
   end
@@ -240,6 +276,16 @@ module cmb_rom_ctrl
       exp_r
   ))
   else $error("cmb_rom_ctrl: run-changing register written during a run");
+
+  a_selection_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sel_empty == (sel_r == '0)) && (o_sweep_len == SWEEP_LEN[sel_r]))
+  else $error("cmb_rom_ctrl: selection flags differ from ROM_SEL");
+
+  a_mismatch_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_pulse && i_rom_run |-> o_mismatch == (differ_r != '0))
+  else $error("cmb_rom_ctrl: mismatch flag differs from the signature check at done");
 
   a_err_with_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.err |-> o_reg_rsp.hit)

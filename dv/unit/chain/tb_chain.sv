@@ -72,14 +72,43 @@ module tb_chain;
   logic         [          N-1:0] seg_update;
   repair_word_t [          N-1:0] seg_word;
 
+  // The repair controller's command register, and its view of busy and
+  // rotating, which adds the commands held there.
+  logic                           capture_cmd;
+  logic                           use_analysis_cmd;
+  logic                           shift_cmd;
+  logic                           replace_cmd;
+  logic                           update_cmd;
+  logic                           ctrl_rotating;
+  logic                           ctrl_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_cmd      <= 1'b0;
+      use_analysis_cmd <= 1'b0;
+      shift_cmd        <= 1'b0;
+      replace_cmd      <= 1'b0;
+      update_cmd       <= 1'b0;
+    end else begin
+      capture_cmd      <= capture;
+      use_analysis_cmd <= capture && use_analysis;
+      shift_cmd        <= shift;
+      replace_cmd      <= replace;
+      update_cmd       <= update;
+    end
+  end
+
+  assign rotating = ctrl_rotating || shift_cmd || replace_cmd;
+  assign busy = ctrl_busy || rotating || capture_cmd || update_cmd;
+
   cmb_chain_ctrl u_ctrl (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_capture     (capture),
-      .i_use_analysis(use_analysis),
-      .i_shift       (shift),
-      .i_replace     (replace),
-      .i_update      (update),
+      .i_capture     (capture_cmd),
+      .i_use_analysis(use_analysis_cmd),
+      .i_shift       (shift_cmd),
+      .i_replace     (replace_cmd),
+      .i_update      (update_cmd),
       .i_inst_write  (inst_write),
       .i_window_write(window_write),
       .i_wdata       (wdata),
@@ -88,8 +117,8 @@ module tb_chain;
       .o_window_valid(window_valid),
       .o_captured    (captured),
       .o_valid       (chain_valid),
-      .o_rotating    (rotating),
-      .o_busy        (busy),
+      .o_rotating    (ctrl_rotating),
+      .o_busy        (ctrl_busy),
       .o_applied     (applied_pulse),
       .i_fuse_clear  (fuse_clear),
       .i_fuse_capture(fuse_capture),

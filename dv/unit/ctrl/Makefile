@@ -39,6 +39,7 @@ endef
 
 $(eval $(call sim,tb_ctrl_regfile,default,$(RF_SRC)))
 $(eval $(call sim,tb_ctrl_regfile,lean,$(RF_SRC)))
+$(eval $(call sim,tb_ctrl_regfile,max,$(RF_SRC)))
 $(eval $(call sim,tb_ctrl_scheduler,default,$(SCHED_SRC)))
 $(eval $(call sim,tb_ctrl_scheduler,lean,$(SCHED_SRC)))
 $(eval $(call sim,tb_ctrl_scheduler,max,$(SCHED_SRC)))

@@ -3,6 +3,8 @@ module tb_ctrl_regfile;
   import cmb_pkg::*;
 
   localparam int unsigned N = cmb_cfg_pkg::NUM_INST;
+  localparam int unsigned F = fabric_levels(N);
+  localparam int unsigned R = 3 + 2 * F;  // served to answer
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -11,50 +13,56 @@ module tb_ctrl_regfile;
   always #5 clk = ~clk;
 
   // SEQUENCER AND UNIT STATUS
-  logic                                         seq_busy = 1'b0;
-  logic                                         done_pulse = 1'b0;
-  err_code_e                                    err_code = ERR_NONE;
-  logic                                         aborted = 1'b0;
-  logic                                         stopped = 1'b0;
-  logic        [      PC_W-1:0]                 pc = '0;
-  logic        [           2:0]                 stack_depth = '0;
-  logic        [    STEP_W-1:0]                 steps = '0;
-  logic        [         N-1:0]                 group = '0;
-  logic        [         N-1:0]                 overweight = '0;
-  logic        [         N-1:0]                 fail_vec = '0;
-  logic        [         N-1:0][FAIL_CNT_W-1:0] fail_count = '0;
+  logic                         seq_busy = 1'b0;
+  logic                         done_pulse = 1'b0;
+  err_code_e                    err_code = ERR_NONE;
+  logic                         aborted = 1'b0;
+  logic                         stopped = 1'b0;
+  logic        [      PC_W-1:0] pc = '0;
+  logic        [           2:0] stack_depth = '0;
+  logic        [    STEP_W-1:0] steps = '0;
+  logic        [         N-1:0] group = '0;
+  logic        [         N-1:0] overweight = '0;
+  logic        [         N-1:0] fail_vec = '0;
 
   // DUT 1, both master ports driven directly
-  logic                                         t_req = 1'b0;
-  logic                                         t_write = 1'b0;
-  logic        [REG_ADDR_W-1:0]                 t_addr = '0;
-  logic        [REG_DATA_W-1:0]                 t_wdata = '0;
-  logic                                         t_gnt;
-  logic                                         t_ack;
-  logic        [REG_DATA_W-1:0]                 t_rdata;
-  logic                                         t_err;
-  logic                                         a_req = 1'b0;
-  logic                                         a_write = 1'b0;
-  logic        [REG_ADDR_W-1:0]                 a_addr = '0;
-  logic        [REG_DATA_W-1:0]                 a_wdata = '0;
-  logic                                         a_gnt;
-  logic                                         a_ack;
-  logic        [REG_DATA_W-1:0]                 a_rdata;
-  logic                                         a_err;
+  logic                         t_req = 1'b0;
+  logic                         t_write = 1'b0;
+  logic        [REG_ADDR_W-1:0] t_addr = '0;
+  logic        [REG_DATA_W-1:0] t_wdata = '0;
+  logic                         t_gnt;
+  logic                         t_ack;
+  logic        [REG_DATA_W-1:0] t_rdata;
+  logic                         t_err;
+  logic                         a_req = 1'b0;
+  logic                         a_write = 1'b0;
+  logic        [REG_ADDR_W-1:0] a_addr = '0;
+  logic        [REG_DATA_W-1:0] a_wdata = '0;
+  logic                         a_gnt;
+  logic                         a_ack;
+  logic        [REG_DATA_W-1:0] a_rdata;
+  logic                         a_err;
 
-  logic                                         start;
-  logic                                         abort;
-  logic                                         resume;
-  mode_reg_t                                    mode;
-  logic        [    STEP_W-1:0]                 step_budget;
-  logic                                         ucode_we;
-  logic        [      PC_W-1:0]                 ucode_addr;
-  logic        [   INSTR_W-1:0]                 ucode_wdata;
-  logic        [          17:0]                 byte_mask;
-  logic        [         N-1:0]                 inst_sel;
-  logic        [  BUDGET_W-1:0]                 toggle_budget;
-  logic                                         irq;
-  status_reg_t                                  status;
+  logic                         start;
+  logic                         abort;
+  logic                         resume;
+  mode_reg_t                    mode;
+  logic        [    STEP_W-1:0] step_budget;
+  logic                         ucode_we;
+  logic        [      PC_W-1:0] ucode_addr;
+  logic        [   INSTR_W-1:0] ucode_wdata;
+  logic        [          17:0] byte_mask;
+  logic        [         N-1:0] inst_sel;
+  logic        [  BUDGET_W-1:0] toggle_budget;
+  logic                         irq;
+  status_reg_t                  status;
+
+  // Owner and count tree models, below
+  reg_req_t                     reg_req;
+  reg_rsp_t                     owner_rsp;
+  logic                         owner_busy;
+  cnt_req_t                     cnt_req;
+  logic        [FAIL_CNT_W-1:0] cnt_up              [F+1];
 
   /* verilator lint_off PINCONNECTEMPTY */
   cmb_regfile u_dut (
@@ -98,18 +106,19 @@ module tb_ctrl_regfile;
       .i_group        (group),
       .i_overweight   (overweight),
       .i_fail_vec     (fail_vec),
-      .i_fail_count   (fail_count),
       .i_repair_valid (1'b0),
       .i_pass_start   (1'b0),
       .i_ra_valid     (1'b0),
-      .i_fuse_busy    (1'b0),
+      .i_fuse_busy    (owner_busy),
       .i_chain_busy   (1'b0),
       .i_fuse_irq     (1'b0),
       .i_rom_mismatch (1'b0),
-      .o_reg_req      (),
+      .o_cnt_req      (cnt_req),
+      .i_cnt          (cnt_up[F]),
+      .o_reg_req      (reg_req),
       .i_diag_rsp     ('0),
       .i_repair_rsp   ('0),
-      .i_fuse_rsp     ('0),
+      .i_fuse_rsp     (owner_rsp),
       .i_rom_rsp      ('0),
       .o_irq          (irq),
       .o_status       (status)
@@ -204,7 +213,6 @@ module tb_ctrl_regfile;
       .i_group        ('0),
       .i_overweight   ('0),
       .i_fail_vec     ('0),
-      .i_fail_count   ('0),
       .i_repair_valid (1'b0),
       .i_pass_start   (1'b0),
       .i_ra_valid     (1'b0),
@@ -212,6 +220,8 @@ module tb_ctrl_regfile;
       .i_chain_busy   (1'b0),
       .i_fuse_irq     (1'b0),
       .i_rom_mismatch (1'b0),
+      .o_cnt_req      (),
+      .i_cnt          ('0),
       .o_reg_req      (),
       .i_diag_rsp     ('0),
       .i_repair_rsp   ('0),
@@ -221,6 +231,71 @@ module tb_ctrl_regfile;
       .o_status       ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // OWNER MODEL
+  // One option-block register, answering as every owner must: the request is
+  // registered with no logic in front, judged and performed in the next cycle,
+  // and answered from a register in the cycle after, for one cycle only. A
+  // write with bit 0 set (a LOAD) is refused while a run or an earlier LOAD is
+  // busy, and keeps the owner busy for OWNER_BUSY_CYCLES.
+  localparam logic [REG_ADDR_W-1:0] OWNER_ADDR = REG_FUSE_BASE + 10'd1;
+  localparam int OWNER_BUSY_CYCLES = 8 * R;
+
+  reg_req_t owner_req_q;
+  int       owner_busy_left;
+  int       owner_loads;  // LOADs performed since time 0
+
+  assign owner_busy = (owner_busy_left != 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_req_q     <= '0;
+      owner_rsp       <= '0;
+      owner_busy_left <= 0;
+    end else begin
+      owner_req_q <= reg_req;
+      owner_rsp   <= '0;
+      if (owner_busy_left != 0) owner_busy_left <= owner_busy_left - 1;
+      if (owner_req_q.valid && owner_req_q.addr == OWNER_ADDR) begin
+        owner_rsp.hit <= 1'b1;
+        if (!owner_req_q.write) begin
+          owner_rsp.rdata <= {31'd0, owner_busy};
+        end else if (owner_req_q.wdata[0] && (status.busy || owner_busy)) begin
+          owner_rsp.err <= 1'b1;
+        end else if (owner_req_q.wdata[0]) begin
+          owner_busy_left <= OWNER_BUSY_CYCLES;
+          owner_loads     <= owner_loads + 1;
+        end
+      end
+    end
+  end
+
+  // COUNT TREE MODEL
+  // F fan-out registers, one answer register per wrapper, F OR-tree registers.
+  // load_counts sets every wrapper count, bump counts up instance 1.
+  cnt_req_t                  cnt_down           [F+1];
+  logic     [FAIL_CNT_W-1:0] wrap_count         [  N];
+  logic     [FAIL_CNT_W-1:0] load_value         [  N];
+  logic                      load_counts = 1'b0;
+  logic                      bump = 1'b0;
+
+  always_comb cnt_down[0] = cnt_req;
+
+  always @(posedge clk) begin
+    automatic logic [FAIL_CNT_W-1:0] answer = '0;
+    for (int k = 1; k <= F; k++) cnt_down[k] <= rst_n ? cnt_down[k-1] : '0;
+    for (int i = 0; i < N; i++) begin
+      if (cnt_down[F].valid && cnt_down[F].inst == INST_W'(i)) answer |= wrap_count[i];
+      if (!rst_n || cnt_down[F].clear) wrap_count[i] <= '0;
+      else if (load_counts) wrap_count[i] <= load_value[i];
+      else if (bump && i == 1) wrap_count[i] <= wrap_count[i] + 1'b1;
+    end
+    cnt_up[0] <= rst_n ? answer : '0;
+    for (int k = 1; k <= F; k++) cnt_up[k] <= rst_n ? cnt_up[k-1] : '0;
+  end
+
+  // Count of instance 1 held in each cycle, sampled after the falling edge
+  int unsigned count_seen[int];
 
   // CASE BOOKKEEPING
   int    n_pass = 0;
@@ -247,27 +322,36 @@ module tb_ctrl_regfile;
   endtask
 
   // MASTER TASKS
-  // Inputs change after the falling edge, comb outputs are read 1 ns later.
-  task automatic wait_tap_grant();
-    #1;
-    while (!t_gnt) begin
-      @(negedge clk);
-      #1;
-    end
-  endtask
+  // Inputs change after the falling edge, outputs are read 1 ns later. A
+  // master holds its request until the grant, which comes in the cycle after
+  // the one in which the access is served.
+  int cycle = 0;
+  int last_served;  // cycle in which the last TAP transfer was served
+
+  always @(posedge clk) cycle++;
 
   task automatic tap_xfer(input bit is_write, input logic [REG_ADDR_W-1:0] addr,
                           input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    int guard = 0;
     @(negedge clk);
     t_req   = 1'b1;
     t_write = is_write;
     t_addr  = addr;
     t_wdata = wdata;
-    wait_tap_grant();
-    @(negedge clk);
-    t_req = 1'b0;
     #1;
-    check(t_ack, "tap ack one cycle after grant");
+    while (!t_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    last_served = cycle - 1;
+    t_req = 1'b0;
+    do begin
+      @(negedge clk);
+      #1;
+      guard++;
+    end while (!t_ack && guard < 4 * R);
+    check(t_ack && cycle - last_served == R, $sformatf(
+          "tap ack %0d cycles after service, expected %0d", cycle - last_served, R));
     rdata = t_rdata;
     err   = t_err;
   endtask
@@ -279,6 +363,69 @@ module tb_ctrl_regfile;
   task automatic wr(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] wdata, output bit err);
     logic [31:0] unused_rdata;
     tap_xfer(1'b1, addr, wdata, unused_rdata, err);
+  endtask
+
+  // One access through the APB master port of the first register file
+  task automatic apb_port_xfer(input bit is_write, input logic [REG_ADDR_W-1:0] addr,
+                               input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    int served;
+    @(negedge clk);
+    a_req   = 1'b1;
+    a_write = is_write;
+    a_addr  = addr;
+    a_wdata = wdata;
+    #1;
+    while (!a_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    served = cycle - 1;
+    a_req  = 1'b0;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!a_ack && cycle - served < 4 * R);
+    check(a_ack && cycle - served == R, $sformatf("apb ack %0d cycles after service", cycle - served
+          ));
+    rdata = a_rdata;
+    err   = a_err;
+  endtask
+
+  // TAP and APB raise one access each in the same cycle. Each drops its
+  // request at its grant, and the answers are returned with the order.
+  task automatic both_xfer(input logic [REG_ADDR_W-1:0] t_address, input logic [31:0] t_data,
+                           input logic [REG_ADDR_W-1:0] a_address, input logic [31:0] a_data,
+                           output bit t_error, output bit a_error, output bit tap_first);
+    @(negedge clk);
+    clear_log();
+    t_req   = 1'b1;
+    t_write = 1'b1;
+    t_addr  = t_address;
+    t_wdata = t_data;
+    a_req   = 1'b1;
+    a_write = 1'b1;
+    a_addr  = a_address;
+    a_wdata = a_data;
+    t_error = 1'b0;
+    a_error = 1'b0;
+    repeat (3 * R) begin
+      @(negedge clk);
+      #1;
+      if (t_gnt) t_req = 1'b0;
+      if (a_gnt) a_req = 1'b0;
+      if (t_ack) t_error = t_err;
+      if (a_ack) a_error = a_err;
+    end
+    t_write = 1'b0;
+    a_write = 1'b0;
+    check(tap_served.size() == 1 && apb_served.size() == 1, "each access served once");
+    check(tap_acked.size() == 1 && apb_acked.size() == 1, "each access answered once");
+    tap_first = (tap_served.size() == 1) && (apb_served.size() == 1)
+                && (tap_served[0] < apb_served[0]);
+    if (tap_served.size() == 1 && apb_served.size() == 1) begin
+      check((tap_first ? apb_served[0] - tap_served[0] : tap_served[0] - apb_served[0]) == R,
+            "second access served R cycles after the first");
+    end
   endtask
 
   task automatic expect_read(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value,
@@ -372,9 +519,28 @@ module tb_ctrl_regfile;
     seq_busy   = 1'b0;
   endtask
 
-  // Grant cycle of the last START, counted independently of the design
-  int cycle = 0;
-  always @(posedge clk) cycle++;
+  // GRANT AND ACK LOG
+  // Served and answered cycles of every access, and the count of instance 1
+  int tap_served[$];
+  int apb_served[$];
+  int tap_acked [$];
+  int apb_acked [$];
+
+  always @(negedge clk) begin
+    #1;
+    if (t_gnt) tap_served.push_back(cycle - 1);
+    if (a_gnt) apb_served.push_back(cycle - 1);
+    if (t_ack) tap_acked.push_back(cycle);
+    if (a_ack) apb_acked.push_back(cycle);
+    count_seen[cycle] = 32'(wrap_count[1]);
+  end
+
+  task automatic clear_log();
+    tap_served.delete();
+    apb_served.delete();
+    tap_acked.delete();
+    apb_acked.delete();
+  endtask
 
   // TESTS
   logic [31:0] value;
@@ -392,7 +558,7 @@ module tb_ctrl_regfile;
     repeat (access_cycles) @(negedge clk);
     rst_n = 1'b1;
     apb_finish(value, err);
-    check(!err && apb_waits == 1, $sformatf(
+    check(!err && apb_waits == R, $sformatf(
           "transfer set up inside %s, PSLVERR %0d, %0d wait states", when, err, apb_waits));
     check(p_inst_sel == N'(data), $sformatf("transfer set up inside %s writes", when));
   endtask
@@ -453,7 +619,11 @@ module tb_ctrl_regfile;
     stack_depth = 3'd4;
     expect_read(REG_PC, 32'h0000_042D, "PC and stack depth");
     stack_depth = 3'd0;
-    for (int i = 0; i < N; i++) fail_count[i] = FAIL_CNT_W'(16'h1000 + i * 7);
+    for (int i = 0; i < N; i++) load_value[i] = FAIL_CNT_W'(16'h1000 + i * 7);
+    @(negedge clk);
+    load_counts = 1'b1;
+    @(negedge clk);
+    load_counts = 1'b0;
     for (int i = 0; i < N; i++) begin
       expect_read(REG_FAIL_COUNT + 10'(i), 32'(16'h1000 + i * 7), "FAIL_COUNT");
     end
@@ -480,76 +650,99 @@ module tb_ctrl_regfile;
     begin_case("arbitration, both masters in one cycle");
     begin
       automatic string order = "";
-      automatic int    both = 0;
+      automatic int    repeats = 0;
+      automatic int    served[$];
       @(negedge clk);
+      clear_log();
       t_req   = 1'b1;
       t_write = 1'b0;
       t_addr  = REG_ID;
       a_req   = 1'b1;
       a_write = 1'b0;
       a_addr  = REG_TOGGLE_BUDGET;
-      for (int k = 0; k < 12; k++) begin
-        #1;
-        check(t_gnt ^ a_gnt, "exactly one grant while both request");
-        order = {order, t_gnt ? "T" : "A"};
+      // Both masters ask again as soon as they are granted.
+      repeat (6 * R) begin
         @(negedge clk);
         #1;
-        if (k > 0) begin
-          check(t_ack == (order[k] == "T") && a_ack == (order[k] == "A"),
-                "ack goes to the granted master");
-        end
+        check(!(t_gnt && a_gnt), "one grant at a time");
+        if (t_gnt) order = {order, "T"};
+        if (a_gnt) order = {order, "A"};
       end
       t_req = 1'b0;
       a_req = 1'b0;
-      // After the earlier single-master TAP traffic, APB was not served last
-      // only if it won last; the sequence must strictly alternate.
-      for (int k = 1; k < 12; k++) if (order[k] == order[k-1]) both++;
-      check(both == 0, $sformatf("grants alternate, order %s", order));
-      check(order[0] == "A", $sformatf("the master not served last wins first, order %s", order));
+      repeat (2 * R) @(negedge clk);
+      for (int k = 1; k < order.len(); k++) if (order[k] == order[k-1]) repeats++;
+      check(order.len() >= 5 && repeats == 0, $sformatf("grants alternate, order %s", order));
+      check(order[0] == "A", $sformatf("the master not served last goes first, order %s", order));
+      served = {tap_served, apb_served};
+      served.sort();
+      for (int k = 1; k < served.size(); k++) begin
+        check(served[k] - served[k-1] == R, $sformatf(
+              "accesses served in cycles %0d and %0d, %0d apart", served[k-1], served[k], R));
+      end
+      check(tap_acked.size() == tap_served.size() && apb_acked.size() == apb_served.size(),
+            "one ack per access");
+      foreach (tap_acked[k]) begin
+        check(tap_acked[k] - tap_served[k] == R, $sformatf(
+              "TAP ack %0d cycles after service", tap_acked[k] - tap_served[k]));
+      end
+      foreach (apb_acked[k]) begin
+        check(apb_acked[k] - apb_served[k] == R, $sformatf(
+              "APB ack %0d cycles after service", apb_acked[k] - apb_served[k]));
+      end
     end
     end_case();
 
     begin_case("arbitration after reset, TAP first");
     do_reset();
+    clear_log();
     @(negedge clk);
     t_req  = 1'b1;
     t_addr = REG_ID;
     a_req  = 1'b1;
     a_addr = REG_ID;
     #1;
-    check(t_gnt && !a_gnt, "TAP wins the first contended cycle after reset");
+    check(!t_gnt && !a_gnt, "no grant in the cycle of service");
     @(negedge clk);
     #1;
-    check(a_gnt && !t_gnt, "APB wins the next");
-    @(negedge clk);
+    check(t_gnt && !a_gnt, "TAP wins the first contended cycle after reset");
     t_req = 1'b0;
+    repeat (R) @(negedge clk);
+    #1;
+    check(a_gnt && !t_gnt, "APB served R cycles later");
     a_req = 1'b0;
+    repeat (R) @(negedge clk);
+    check(tap_served.size() == 1 && apb_served.size() == 1 && apb_served[0] - tap_served[0] == R,
+          "TAP then APB, R apart");
     end_case();
 
     begin_case("no starvation under continuous APB traffic");
     begin
-      automatic int wait_cycles = 0;
+      automatic int raised;
       @(negedge clk);
+      clear_log();
       a_req  = 1'b1;
       a_addr = REG_ID;
       repeat (3) @(negedge clk);
       t_req  = 1'b1;
       t_addr = REG_ID;
+      raised = cycle;
       #1;
-      while (!t_gnt && wait_cycles < 10) begin
+      while (!t_gnt && cycle - raised < 4 * R) begin
         @(negedge clk);
         #1;
-        wait_cycles++;
       end
-      check(t_gnt && wait_cycles <= 1, $sformatf("TAP waited %0d cycles", wait_cycles));
-      @(negedge clk);
       t_req = 1'b0;
+      check(t_gnt && cycle - 1 - raised <= R, $sformatf("TAP waited %0d cycles", cycle - 1 - raised
+            ));
       a_req = 1'b0;
+      repeat (2 * R) @(negedge clk);
     end
     end_case();
 
     begin_case("same register written by both masters in one cycle");
     @(negedge clk);
+    clear_log();
     t_req   = 1'b1;
     t_write = 1'b1;
     t_addr  = REG_STEP_BUDGET;
@@ -558,20 +751,20 @@ module tb_ctrl_regfile;
     a_write = 1'b1;
     a_addr  = REG_STEP_BUDGET;
     a_wdata = 32'h2222;
-    #1;
-    begin
-      automatic bit tap_first = t_gnt;
+    repeat (3 * R) begin
       @(negedge clk);
-      if (tap_first) t_req = 1'b0;
-      else a_req = 1'b0;
       #1;
-      check(t_gnt || a_gnt, "second writer granted next cycle");
-      @(negedge clk);
-      t_req   = 1'b0;
-      a_req   = 1'b0;
-      t_write = 1'b0;
-      a_write = 1'b0;
-      expect_read(REG_STEP_BUDGET, tap_first ? 32'h2222 : 32'h1111, "later grant wins");
+      if (t_gnt) t_req = 1'b0;
+      if (a_gnt) a_req = 1'b0;
+    end
+    t_write = 1'b0;
+    a_write = 1'b0;
+    check(tap_served.size() == 1 && apb_served.size() == 1, "each write served once");
+    if (tap_served.size() == 1 && apb_served.size() == 1) begin
+      automatic bit tap_first = tap_served[0] < apb_served[0];
+      check((tap_first ? apb_served[0] - tap_served[0] : tap_served[0] - apb_served[0]) == R,
+            "second writer served R cycles after the first");
+      expect_read(REG_STEP_BUDGET, tap_first ? 32'h2222 : 32'h1111, "later service wins");
     end
     end_case();
 
@@ -618,16 +811,8 @@ module tb_ctrl_regfile;
     expect_write(REG_BYTE_MASK, 32'h3_0005, 1'b0, "BYTE_MASK");
     expect_write(REG_IRQ_EN, 32'h3, 1'b0, "IRQ_EN");
     start_seen = 0;
-    fork
-      begin
-        wr(REG_CTRL, 32'h1, err);
-      end
-      begin
-        @(negedge clk);
-        wait_tap_grant();
-        grant_cycle = cycle;
-      end
-    join
+    wr(REG_CTRL, 32'h1, err);
+    grant_cycle = last_served;
     check(!err, "START accepted while idle");
     @(negedge clk);
     seq_busy = 1'b1;
@@ -671,7 +856,8 @@ module tb_ctrl_regfile;
     err_code   = ERR_NONE;
     expect_read(REG_STATUS, 32'h0000_051D, "STATUS done fail error code 5");
     expect_read(REG_INST_FAIL, 32'h7, "INST_FAIL");
-    expect_read(REG_RUN_CYCLES, 32'(done_cycle - grant_cycle), "RUN_CYCLES");
+    // accepted in s + 3, done seen from the cycle after the pulse
+    expect_read(REG_RUN_CYCLES, 32'(done_cycle + 1 - (grant_cycle + 3)), "RUN_CYCLES");
     expect_read(REG_STEPS, 32'd77, "STEPS");
     expect_read(REG_IRQ_STATUS, 32'h3, "IRQ_STATUS done and error");
     check(irq, "irq raised");
@@ -750,10 +936,10 @@ module tb_ctrl_regfile;
 
     begin_case("APB wait states, alone and against the TAP");
     apb_xfer(1'b1, 12'h01C, 32'hA5C3_5A3C, 4'hF, value, err);
-    check(!err && apb_waits == 1, $sformatf("write, %0d wait states", apb_waits));
+    check(!err && apb_waits == R, $sformatf("write, %0d wait states", apb_waits));
     apb_xfer(1'b0, 12'h01C, '0, 4'hF, value, err);
     check(!err && value == 32'hA5C3_5A3C, $sformatf("STEP_BUDGET read 0x%08x", value));
-    check(apb_waits == 1, $sformatf("read, %0d wait states", apb_waits));
+    check(apb_waits == R, $sformatf("read, %0d wait states", apb_waits));
     apb_xfer(1'b1, 12'h01C, 32'h1, 4'hE, value, err);
     check(err && apb_waits == 1, $sformatf("PSTRB 0xE write, %0d wait states", apb_waits));
     // APB was served last, so a TAP request in the first access cycle goes first
@@ -762,11 +948,16 @@ module tb_ctrl_regfile;
     @(negedge clk);
     penable   = 1'b1;
     p_tap_req = 1'b1;
-    #1;
-    check(p_tap_gnt && !p_gnt, "TAP granted in the first access cycle");
+    fork
+      begin
+        @(negedge clk);
+        #1;
+        check(p_tap_gnt && !p_gnt, "TAP served in the first access cycle");
+      end
+    join_none
     apb_finish(value, err);
     check(!err && value == 32'hA5C3_5A3C, $sformatf("read against the TAP 0x%08x", value));
-    check(apb_waits == 2, $sformatf("read against the TAP, %0d wait states", apb_waits));
+    check(apb_waits == 2 * R, $sformatf("read against the TAP, %0d wait states", apb_waits));
     @(negedge clk);
     apb_setup(1'b1, 12'h01C, 32'h1, 4'h0);
     @(negedge clk);
@@ -806,7 +997,9 @@ module tb_ctrl_regfile;
       check(!slverr[4] && got[4] == (32'h7 & 32'((64'd1 << N) - 1)), $sformatf(
             "back-to-back read after the write 0x%08x, PSLVERR %0d", got[4], slverr[4]));
       foreach (waits[k]) begin
-        check(waits[k] == 1, $sformatf("back-to-back transfer %0d, %0d wait states", k, waits[k]));
+        // the refused strobe is answered without service
+        check(waits[k] == (k == 1 ? 1 : R), $sformatf(
+              "back-to-back transfer %0d, %0d wait states", k, waits[k]));
       end
     end
     end_case();
@@ -828,7 +1021,7 @@ module tb_ctrl_regfile;
       rst_n = 1'b1;
       apb_finish(value, err);
       check(!err, "transfer whose access phase opened inside the reset completes");
-      check(apb_waits == 1, $sformatf("%0d wait states after the reset", apb_waits));
+      check(apb_waits == R, $sformatf("%0d wait states after the reset", apb_waits));
       check(p_inst_sel == N'(6), "transfer whose access phase opened inside the reset writes");
       // access phase already open when the reset arrives, after a read
       apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
@@ -854,7 +1047,7 @@ module tb_ctrl_regfile;
       penable = 1'b1;
       apb_finish(value, err);
       check(!err, "first access after reset completes");
-      check(apb_waits == 1, $sformatf("first access after reset, %0d wait states", apb_waits));
+      check(apb_waits == R, $sformatf("first access after reset, %0d wait states", apb_waits));
       check(p_inst_sel == N'(2), "first access after reset writes");
     end
     end_case();
@@ -868,7 +1061,7 @@ module tb_ctrl_regfile;
     rst_n   = 1'b1;
     penable = 1'b1;
     apb_finish(value, err);
-    check(!err && apb_waits == 1, $sformatf(
+    check(!err && apb_waits == R, $sformatf(
           "write after core reset, err %0d, %0d wait states", err, apb_waits));
     check(p_inst_sel == N'(4), "write set up inside the core reset performed");
     @(negedge clk);
@@ -881,7 +1074,7 @@ module tb_ctrl_regfile;
     por_n   = 1'b1;
     penable = 1'b1;
     apb_finish(value, err);
-    check(!err && apb_waits == 1, $sformatf(
+    check(!err && apb_waits == R, $sformatf(
           "read after power-on reset, err %0d, %0d wait states", err, apb_waits));
     check(value == 32'((64'd1 << N) - 1), $sformatf("INST_SEL reset value 0x%08x", value));
     end_case();
@@ -924,14 +1117,141 @@ module tb_ctrl_regfile;
     check(!t_gnt, "no grant in reset");
     @(negedge clk);
     rst_n = 1'b1;
-    #1;
-    check(t_gnt, "grant in the first cycle after reset");
     @(negedge clk);
+    #1;
+    check(t_gnt, "served in the first cycle after reset");
     t_req   = 1'b0;
     t_write = 1'b0;
+    repeat (R - 1) @(negedge clk);
     #1;
-    check(t_ack && !t_err, "ack after reset");
+    check(t_ack && !t_err, "ack R cycles after service");
     expect_read(REG_TOGGLE_BUDGET, 32'h77, "written");
+    end_case();
+
+    begin_case("owner register answered through the bus");
+    expect_read(OWNER_ADDR, 32'h0, "owner idle");
+    expect_write(OWNER_ADDR, 32'h0, 1'b0, "owner write without LOAD");
+    expect_write(OWNER_ADDR, 32'h1, 1'b0, "LOAD accepted");
+    expect_read(OWNER_ADDR, 32'h1, "owner busy");
+    expect_write(OWNER_ADDR, 32'h1, 1'b1, "LOAD refused while the owner is busy");
+    expect_read(REG_STATUS, 32'h0004_0001, "STATUS.fuse_busy copied");
+    repeat (OWNER_BUSY_CYCLES) @(negedge clk);
+    expect_read(OWNER_ADDR, 32'h0, "owner idle again");
+    expect_read(REG_STATUS, 32'h1, "STATUS.fuse_busy cleared");
+    end_case();
+
+    begin_case("LOAD and START from the two hosts in consecutive slots");
+    begin
+      automatic bit t_error;
+      automatic bit a_error;
+      automatic bit tap_first;
+      automatic int loads = owner_loads;
+      // APB served last, so the TAP LOAD goes first and the START must see it.
+      apb_port_xfer(1'b0, REG_ID, '0, value, err);
+      start_seen = 0;
+      both_xfer(OWNER_ADDR, 32'h1, REG_CTRL, 32'h1, t_error, a_error, tap_first);
+      check(tap_first, "TAP LOAD served first");
+      check(!t_error && owner_loads == loads + 1, "LOAD accepted");
+      check(a_error, "START refused while the LOAD keeps the owner busy");
+      check(start_seen == 0, "no start pulse");
+      expect_read(REG_STATUS, 32'h0004_0001, "idle with the owner busy");
+      repeat (OWNER_BUSY_CYCLES) @(negedge clk);
+      // TAP served last, so the APB START goes first and the LOAD must see it.
+      loads = owner_loads;
+      both_xfer(OWNER_ADDR, 32'h1, REG_CTRL, 32'h1, t_error, a_error, tap_first);
+      check(!tap_first, "APB START served first");
+      check(!a_error && start_seen == 1, "START accepted");
+      check(t_error && owner_loads == loads, "LOAD refused while the run is busy");
+      seq_busy = 1'b1;
+      finish_run(ERR_NONE, 1'b0);
+      expect_read(REG_STATUS, 32'h5, "run ended");
+    end
+    end_case();
+
+    begin_case("FAIL_COUNT read returns the count of cycle s + 1 + FABRIC_LAT");
+    @(negedge clk);
+    bump = 1'b1;
+    repeat (3) begin
+      rd(REG_FAIL_COUNT + 10'd1, value, err);
+      check(!err && count_seen.exists(last_served + 1 + F
+            ) && value == 32'(count_seen[last_served+1+F]), $sformatf(
+            "FAIL_COUNT[1] read 0x%08x served in %0d, count 0x%08x in cycle %0d",
+            value,
+            last_served,
+            count_seen[last_served+1+F],
+            last_served + 1 + F
+            ));
+    end
+    @(negedge clk);
+    bump = 1'b0;
+    end_case();
+
+    begin_case("START clears every FAIL_COUNT, ABORT right after it");
+    begin
+      automatic int clears = 0;
+      automatic int starts = 0;
+      automatic int clear_cycle = -1;
+      automatic int start_cycle = -2;
+      for (int i = 0; i < N; i++) load_value[i] = FAIL_CNT_W'(16'h0100 + i);
+      @(negedge clk);
+      load_counts = 1'b1;
+      @(negedge clk);
+      load_counts = 1'b0;
+      expect_read(REG_FAIL_COUNT + 10'(N - 1), 32'h0100 + 32'(N - 1), "count before START");
+      fork
+        begin
+          repeat (4 * R) begin
+            @(negedge clk);
+            #1;
+            if (cnt_req.clear) begin
+              clears++;
+              clear_cycle = cycle;
+            end
+            if (start) begin
+              starts++;
+              start_cycle = cycle;
+            end
+          end
+        end
+        begin
+          wr(REG_CTRL, 32'h1, err);
+          check(!err, "START accepted");
+        end
+        begin
+          // raised while the START is in flight, so served right after it
+          @(negedge clk);
+          @(negedge clk);
+          a_req   = 1'b1;
+          a_write = 1'b1;
+          a_addr  = REG_CTRL;
+          a_wdata = 32'h2;
+          #1;
+          while (!a_gnt) begin
+            @(negedge clk);
+            #1;
+          end
+          a_req   = 1'b0;
+          a_write = 1'b0;
+          check(cycle - 1 == last_served + R, "ABORT served R cycles after the START");
+        end
+      join
+      check(clears == 1 && starts == 1 && clear_cycle == start_cycle, $sformatf(
+            "%0d clears in cycle %0d, %0d start pulses in cycle %0d",
+            clears,
+            clear_cycle,
+            starts,
+            start_cycle
+            ));
+      check(start_cycle == last_served + 3, "START accepted in s + 3");
+      check(abort_seen > 0, "ABORT accepted");
+      seq_busy = 1'b1;
+      finish_run(ERR_NONE, 1'b1);
+      expect_read(REG_STATUS, 32'h25, "done and aborted");
+      for (int i = 0; i < N; i++) begin
+        expect_read(REG_FAIL_COUNT + 10'(i), 32'h0, "FAIL_COUNT after the aborted run");
+      end
+      expect_read(REG_INST_FAIL, 32'h0, "INST_FAIL after the aborted run");
+    end
     end_case();
 
     $display("%0d passed, %0d failed", n_pass, n_fail);

@@ -404,16 +404,21 @@ class Bench {
     uint32_t rdata;
   };
 
+  // The request is a one-cycle pulse. The controller registers it, performs
+  // it in the next cycle and answers from a register one cycle later.
   Access access(bool write, uint32_t addr, uint32_t data) {
     top->i_reg_valid = 1;
     top->i_reg_write = write;
     top->i_reg_addr = addr;
     top->i_reg_wdata = data;
+    tick();
+    top->i_reg_valid = 0;
+    settle();
+    expect(!top->o_reg_hit, "register response one cycle after the request");
+    tick();
     settle();
     Access result{static_cast<bool>(top->o_reg_hit), static_cast<bool>(top->o_reg_err),
                   top->o_reg_rdata};
-    tick();
-    top->i_reg_valid = 0;
     return result;
   }
 
