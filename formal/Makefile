@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 export TMPDIR := /tmp
 
 # Longest first, so that the two jobs finish together
-PROOFS := seq fuse_walk chain bridge collector fabric hold hold_tree fifo regfile fuse_port
+PROOFS := seq fuse_walk chain bridge collector fabric fabric_tree hold hold_tree fifo regfile fuse_port
 
 # RTL of each wrapper, in compile order
 RTL_fifo      := rtl/prim/cmb_fifo.sv
@@ -19,6 +19,8 @@ RTL_collector := rtl/pkg/cmb_pkg.sv formal/cmb_cfg_pkg.sv rtl/prim/cmb_fifo.sv \
                  rtl/diag/cmb_fail_log.sv rtl/diag/cmb_collector.sv
 RTL_fabric    := rtl/pkg/cmb_pkg.sv formal/cfg_nine/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
                  rtl/core/cmb_fabric.sv
+RTL_fabric_tree := rtl/pkg/cmb_pkg.sv formal/cfg_nine/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
+                 rtl/prim/cmb_fanout_tree.sv rtl/prim/cmb_or_tree.sv
 RTL_hold      := rtl/pkg/cmb_pkg.sv formal/cfg_two/cmb_cfg_pkg.sv rtl/prim/cmb_keep_reg.sv \
                  rtl/prim/cmb_fifo.sv rtl/core/cmb_fabric.sv rtl/wrap/cmb_wrap_fifo.sv
 RTL_hold_tree := $(subst cfg_two,cfg_nine,$(RTL_hold))

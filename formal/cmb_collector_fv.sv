@@ -1,4 +1,4 @@
-// Proof wrapper of the fail collector: every fail popped once, log within 16 records, stop before the limit.
+// Proof wrapper of the fail collector: every fail popped once, records back in request order, stop before the limit.
 module cmb_collector_fv
   import cmb_pkg::*;
 #(
@@ -10,13 +10,21 @@ module cmb_collector_fv
 );
 
   localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
-  localparam int unsigned ARRIVE_LAT = fabric_levels(NUM_INST) + WRAP_FLAG_LAT + RETURN_LAT;
-  localparam int unsigned PENDING_W = $clog2(FAIL_FIFO_DEPTH + 2);
+  localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
+  localparam int unsigned ARRIVE_LAT = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT;
+  localparam int unsigned RECORD_LAT = record_lat(NUM_INST);
+  localparam int unsigned REC_STAGES = RECORD_LAT - FABRIC_LAT;  // wrapper register and OR tree
+  localparam int unsigned HOLD_LEVEL = fail_fifo_depth(NUM_INST) - hold_window(NUM_INST);
+  localparam int unsigned DEPTH = fail_fifo_depth(NUM_INST);
+  localparam int unsigned PENDING_W = $clog2(DEPTH + 2);
   localparam int unsigned LOG_CNT_W = $clog2(LOG_RECORDS + 1);
-  localparam int unsigned VEC_CNT_W = $clog2(FAIL_FIFO_DEPTH + 1);
-  localparam int unsigned VEC_PTR_W = $clog2(FAIL_FIFO_DEPTH);
+  localparam int unsigned VEC_CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned VEC_PTR_W = $clog2(DEPTH);
   localparam int unsigned VEC_ENTRY_W = NUM_INST + $bits(tag_t) + $bits(bg_t);
-  localparam int unsigned SLOTS_W = $clog2(ARRIVE_LAT + 1);
+  localparam int unsigned LOAD_W = $clog2(DEPTH + ARRIVE_LAT + 4);
+  localparam int unsigned FLIGHT_W = $clog2(RECORD_LAT + 2);
+  localparam int unsigned SLOT_NO_W = 6;
+  localparam int unsigned WARM_W = $clog2(ARRIVE_LAT + 1);
   localparam int unsigned OVERFLOW_W = 16;
 
   // FREE INPUTS
@@ -44,14 +52,17 @@ module cmb_collector_fv
   assign stop_n_in   = i_stim[36:33];
   assign read_pick   = i_stim[37];
 
-  // RUN AND SLOT PIPELINE
-  // The sequencer issues while a run is on and its registered hold is low. A
-  // slot returns its fail vector ARRIVE_LAT cycles later. START waits until
-  // the run ended and fail capture is idle, and RESUME reaches the collector
-  // one cycle after a write that saw STATUS.stopped, as in the register file.
+  // RUN, HOLD AND SLOT PIPELINE
+  // The collector's hold enters the fabric's root hold register, and the
+  // sequencer issues an idle slot in the cycle after it sees that register
+  // high. A slot returns its fail vector ARRIVE_LAT cycles after it leaves the
+  // root. START waits until the run ended and fail capture is idle, and RESUME
+  // reaches the collector one cycle after a decision that saw STATUS.stopped.
   logic                       running_r;
-  logic                       hold_seen_r;
+  logic                       root_hold_r;
+  logic                       hold_gate_r;
   logic      [ARRIVE_LAT-1:0] slots_r;
+  logic      [ SLOT_NO_W-1:0] slot_no_r;
   logic                       issue;
   logic                       pass_start;
   logic                       abort;
@@ -61,8 +72,9 @@ module cmb_collector_fv
   logic                       idle;
   logic                       stopped;
   mode_reg_t                  mode;
+  slot_t                      root_slot;
 
-  assign issue      = running_r && !hold_seen_r && issue_pick;
+  assign issue      = running_r && !hold_gate_r && issue_pick;
   assign pass_start = start_pick && !running_r && (slots_r == '0) && idle;
   assign abort      = abort_pick && running_r;
   assign fail_vec   = slots_r[ARRIVE_LAT-1] ? fail_pick : '0;
@@ -70,18 +82,22 @@ module cmb_collector_fv
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       running_r   <= 1'b0;
-      hold_seen_r <= 1'b0;
+      root_hold_r <= 1'b0;
+      hold_gate_r <= 1'b0;
       slots_r     <= '0;
+      slot_no_r   <= '0;
       resume_r    <= 1'b0;
     end else begin
       if (pass_start) begin
         running_r <= 1'b1;
-      end else if (abort || (end_pick && !hold)) begin
+      end else if (abort || (end_pick && !hold_gate_r)) begin
         running_r <= 1'b0;
       end
-      hold_seen_r <= hold;
+      root_hold_r <= hold;
+      hold_gate_r <= root_hold_r;
       slots_r     <= {slots_r[ARRIVE_LAT-2:0], issue};
-      resume_r    <= resume_pick && stopped;
+      slot_no_r   <= slot_no_r + SLOT_NO_W'(issue);
+      resume_r    <= resume_pick && stopped && !abort && !resume_r;
     end
   end
 
@@ -89,23 +105,74 @@ module cmb_collector_fv
     mode         = '0;
     mode.stop_en = stop_en_in;
     mode.stop_n  = stop_n_in;
+    root_slot    = SLOT_IDLE;
+    if (issue) begin
+      root_slot.kind   = OP_READ;
+      root_slot.tag.pc = slot_no_r;
+    end
   end
 
-  // DUT
-  // Record contents are not checked here, so tags and fail entries are 0.
-  logic        [NUM_INST-1:0] pop;
-  fail_entry_t [NUM_INST-1:0] fifo_entry;
-  reg_req_t                   reg_req;
-  reg_rsp_t                   reg_rsp;
+  // POP FAN-OUT, WRAPPERS AND RECORD TREE
+  // The record of a pop with send names its wrapper in the row field.
+  logic        [  NUM_INST-1:0] pop;
+  logic        [  NUM_INST-1:0] pop_send;
+  logic        [  NUM_INST-1:0] fan_pop_r                                          [FABRIC_LAT];
+  logic        [  NUM_INST-1:0] fan_send_r                                         [FABRIC_LAT];
+  logic        [REC_STAGES-1:0] rec_valid_r;  // wrapper register, then the OR tree
+  logic        [    INST_W-1:0] rec_inst_r                                         [REC_STAGES];
+  logic        [  NUM_INST-1:0] wrap_pop;
+  logic        [  NUM_INST-1:0] wrap_send;
+  fail_entry_t                  rec;
+  reg_req_t                     reg_req;
+  reg_rsp_t                     reg_rsp;
 
-  assign fifo_entry = '0;
+  function automatic logic [INST_W-1:0] index_of(input logic [NUM_INST-1:0] onehot);
+    logic [INST_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (onehot[i]) index = index | INST_W'(i);
+    end
+    return index;
+  endfunction
+
+  assign wrap_pop  = fan_pop_r[FABRIC_LAT-1];
+  assign wrap_send = fan_send_r[FABRIC_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < FABRIC_LAT; k++) begin
+        fan_pop_r[k]  <= '0;
+        fan_send_r[k] <= '0;
+      end
+      rec_valid_r <= '0;
+    end else begin
+      fan_pop_r[0]  <= pop;
+      fan_send_r[0] <= pop_send;
+      for (int k = 1; k < FABRIC_LAT; k++) begin
+        fan_pop_r[k]  <= fan_pop_r[k-1];
+        fan_send_r[k] <= fan_send_r[k-1];
+      end
+      rec_valid_r <= {rec_valid_r[REC_STAGES-2:0], (wrap_send != '0)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_inst_r[0] <= index_of(wrap_send);
+    for (int k = 1; k < REC_STAGES; k++) rec_inst_r[k] <= rec_inst_r[k-1];
+  end
 
   always_comb begin
+    rec = '0;
+    if (rec_valid_r[REC_STAGES-1]) begin
+      rec.addr.row = ROW_W_MAX'(rec_inst_r[REC_STAGES-1]) + 1'b1;
+      rec.bits[0]  = 1'b1;
+    end
     reg_req       = '0;
     reg_req.valid = read_pick;
     reg_req.addr  = REG_LOG_BASE;
   end
 
+  // DUT
   cmb_collector u_collector (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
@@ -113,11 +180,11 @@ module cmb_collector_fv
       .i_abort     (abort),
       .i_resume    (resume_r),
       .i_mode      (mode),
+      .i_root_slot (root_slot),
       .i_fail_vec  (fail_vec),
-      .i_cmp_tag   ('0),
-      .i_cmp_bg    ('0),
-      .o_fifo_pop  (pop),
-      .i_fifo_entry(fifo_entry),
+      .o_pop       (pop),
+      .o_pop_send  (pop_send),
+      .i_rec       (rec),
       .o_hold      (hold),
       .o_idle      (idle),
       .o_stopped   (stopped),
@@ -127,16 +194,35 @@ module cmb_collector_fv
 
   // GHOST
   // Entries in each wrapper FIFO as the arriving fail bits and the pops leave
-  // them, the stop mode of the pass, and both log counters of the cycle before.
-  logic [ NUM_INST-1:0][PENDING_W-1:0] pending_r;
-  logic [ NUM_INST-1:0]                pop_empty;
-  logic [ NUM_INST-1:0]                pending_any;
-  logic                                stop_en_r;
-  logic [LOG_CNT_W-1:0]                stop_limit_r;
-  logic [LOG_CNT_W-1:0]                log_count;
-  logic                                count_read;
-  logic                                stalled;
-  logic                                stalled_r;
+  // them, the stop mode of the pass, the root slot numbers in flight, and both
+  // log counters of the cycle before.
+  logic [NUM_INST-1:0][PENDING_W-1:0] pending_r;
+  logic [NUM_INST-1:0] pop_empty;
+  logic [NUM_INST-1:0] pending_any;
+  logic stop_en_r;
+  logic [LOG_CNT_W-1:0] stop_limit_r;
+  logic [SLOT_NO_W-1:0] slot_tag_r[ARRIVE_LAT];
+  logic [WARM_W-1:0] warm_r;  // cycles since the proof began, saturating
+  logic count_read_r;
+  logic stop_en_seen_r;  // stop mode of the cycle a read was performed
+  logic [LOG_CNT_W-1:0] stop_limit_seen_r;
+  logic [LOG_CNT_W-1:0] log_count;
+  logic count_read;
+  logic stalled;
+  logic stalled_r;
+
+  always_ff @(posedge i_clk) begin
+    slot_tag_r[0] <= root_slot.tag.pc;
+    for (int k = 1; k < ARRIVE_LAT; k++) slot_tag_r[k] <= slot_tag_r[k-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      warm_r <= '0;
+    end else if (32'(warm_r) < ARRIVE_LAT) begin
+      warm_r <= warm_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -144,15 +230,21 @@ module cmb_collector_fv
       stop_en_r    <= 1'b0;
       stop_limit_r <= '0;
       stalled_r    <= 1'b0;
+      count_read_r <= 1'b0;
+      stop_en_seen_r    <= 1'b0;
+      stop_limit_seen_r <= '0;
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
-        pending_r[i] <= pending_r[i] + PENDING_W'(fail_vec[i]) - PENDING_W'(pop[i]);
+        pending_r[i] <= pending_r[i] + PENDING_W'(fail_vec[i]) - PENDING_W'(wrap_pop[i]);
       end
       if (pass_start) begin
         stop_en_r    <= mode.stop_en;
         stop_limit_r <= LOG_CNT_W'(mode.stop_n) + 1'b1;
       end
-      stalled_r <= stalled;
+      stalled_r    <= stalled;
+      count_read_r <= read_pick;
+      stop_en_seen_r    <= stop_en_r;
+      stop_limit_seen_r <= stop_limit_r;
     end
   end
 
@@ -170,38 +262,42 @@ module cmb_collector_fv
 
   always_comb begin
     for (int i = 0; i < NUM_INST; i++) begin
-      pop_empty[i]   = pop[i] && (pending_r[i] == '0);
+      pop_empty[i]   = wrap_pop[i] && (pending_r[i] == '0);
       pending_any[i] = (pending_r[i] != '0);
     end
   end
 
-  assign overflow   = u_collector.overflow_r;
-  assign total      = u_collector.total_r;
+  assign overflow = u_collector.overflow_r;
+  assign total = u_collector.total_r;
   assign count_read = reg_rsp.hit && !reg_rsp.err;
-  assign log_count  = reg_rsp.rdata[LOG_CNT_W-1:0];
+  assign log_count = reg_rsp.rdata[LOG_CNT_W-1:0];
 
   // A cycle in count mode with fails waiting and no pop
-  assign stalled    = !stop_en_r && (pending_any != '0) && (pop == '0);
+  assign stalled    = !stop_en_r && (pending_any != '0) && (pop == '0) && (wrap_pop == '0)
+                   && (u_collector.pop_flight_r == '0);
 
   // DESIGN STATE
   // The proof is by induction, which needs the invariants below on the state
   // of the collector. Each is a property of the design in its own right. The
-  // vector FIFO depth is a power of two, so its read index wraps by width.
-  logic [VEC_CNT_W-1:0]                vec_count;
-  logic [VEC_PTR_W-1:0]                vec_rd_ptr;
-  logic [VEC_PTR_W-1:0]                vec_wr_ptr;
-  logic                                vec_all_failing;  // every vector held has a fail left
-  logic [ NUM_INST-1:0]                head_vec;
-  logic [ NUM_INST-1:0]                taken;
-  logic [ NUM_INST-1:0][PENDING_W-1:0] queued;  // fails of each instance held in the vector FIFO
-  logic [ NUM_INST-1:0][PENDING_W-1:0] unpopped;  // less those requested, plus pops on their way
-  logic [  SLOTS_W-1:0]                in_flight;
-  logic [PENDING_W-1:0]                vec_load;  // vectors held and still to arrive
-  logic [LOG_CNT_W-1:0]                requested;
-  logic [LOG_CNT_W-1:0]                written;
-  logic                                reading;
-  logic                                writing;
-  logic                                pop_one;
+  // vector FIFO depth is W + P, not a power of two, so its pointers wrap at it.
+  logic [VEC_CNT_W-1:0] vec_count;
+  logic [VEC_PTR_W-1:0] vec_rd_ptr;
+  logic [VEC_PTR_W-1:0] vec_wr_ptr;
+  logic vec_all_failing;  // every vector held has a fail left
+  logic [NUM_INST-1:0] head_vec;
+  logic [NUM_INST-1:0] taken;
+  logic [NUM_INST-1:0][PENDING_W-1:0] queued;  // fails of each instance held in the vector FIFO
+  logic [NUM_INST-1:0][PENDING_W-1:0] unpopped;  // less those requested, plus pops on their way
+  logic [LOAD_W-1:0] vec_load;  // vectors held, in flight and still issuable
+  logic [LOG_CNT_W-1:0] requested;
+  logic [LOG_CNT_W-1:0] written;
+  logic [FLIGHT_W-1:0] sends_in_flight;
+  logic flight_in_order;  // each send in flight meets its request
+  logic record_matches;  // arriving record is the one requested
+  logic tag_aligned;  // tags in flight, once their stage has filled
+  logic slots_drained;  // stop wait covers the slots in flight
+  logic [INST_W-1:0] stage_inst[RECORD_LAT + 1];
+  logic stage_valid[RECORD_LAT + 1];
 
   assign vec_count  = u_collector.u_vec_fifo.count_r;
   assign vec_rd_ptr = u_collector.u_vec_fifo.rd_ptr_r;
@@ -210,17 +306,51 @@ module cmb_collector_fv
   assign taken      = u_collector.taken_r;
   assign requested  = u_collector.requested_r;
   assign written    = u_collector.u_log.count_r;
-  assign reading    = u_collector.read_r;
-  assign writing    = u_collector.rec_valid_r;
-  assign pop_one    = (pop != '0) && ((pop & (pop - 1'b1)) == '0);
+
+  always_comb begin
+    record_matches = (u_collector.u_log.record_r[written[3:0]].inst
+                   == INST_W'(rec.addr.row - 1'b1));
+    tag_aligned = 1'b1;
+    for (int k = 0; k < ARRIVE_LAT; k++) begin
+      if ((32'(warm_r) > k) && (u_collector.info_r[k].tag.pc != slot_tag_r[k])) tag_aligned = 1'b0;
+    end
+  end
+
+  // Sends from the oldest (record at the collector input) to the newest (o_pop_send)
+  always_comb begin
+    for (int k = 0; k < REC_STAGES; k++) begin
+      stage_valid[k] = rec_valid_r[REC_STAGES-1-k];
+      stage_inst[k]  = rec_inst_r[REC_STAGES-1-k];
+    end
+    for (int k = 0; k < FABRIC_LAT; k++) begin
+      stage_valid[REC_STAGES+k] = (fan_send_r[FABRIC_LAT-1-k] != '0);
+      stage_inst[REC_STAGES+k]  = index_of(fan_send_r[FABRIC_LAT-1-k]);
+    end
+    stage_valid[RECORD_LAT] = (pop_send != '0);
+    stage_inst[RECORD_LAT]  = index_of(pop_send);
+  end
+
+  always_comb begin
+    logic [LOG_CNT_W-1:0] index;
+    index           = written;
+    sends_in_flight = '0;
+    flight_in_order = 1'b1;
+    for (int k = 0; k <= RECORD_LAT; k++) begin
+      if (stage_valid[k]) begin
+        if (u_collector.u_log.record_r[index[3:0]].inst != stage_inst[k]) flight_in_order = 1'b0;
+        index           = index + 1'b1;
+        sends_in_flight = sends_in_flight + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     logic [VEC_PTR_W-1:0] index;
     queued          = '0;
-    in_flight       = '0;
     vec_all_failing = 1'b1;
-    for (int j = 0; j < FAIL_FIFO_DEPTH; j++) begin
-      index = vec_rd_ptr + VEC_PTR_W'(j);
+    for (int j = 0; j < DEPTH; j++) begin
+      index = (32'(vec_rd_ptr) + j >= DEPTH) ? VEC_PTR_W'(32'(vec_rd_ptr) + j - DEPTH)
+            : VEC_PTR_W'(32'(vec_rd_ptr) + j);
       if ((VEC_CNT_W'(j) < vec_count)
           && (u_collector.u_vec_fifo.entry_r[index][VEC_ENTRY_W-1-:NUM_INST] == '0)) begin
         vec_all_failing = 1'b0;
@@ -234,14 +364,25 @@ module cmb_collector_fv
     end
     for (int i = 0; i < NUM_INST; i++) begin
       unpopped[i] = queued[i] - PENDING_W'(taken[i]) + PENDING_W'(pop[i]);
+      for (int k = 0; k < FABRIC_LAT; k++) unpopped[i] = unpopped[i] + PENDING_W'(fan_pop_r[k][i]);
     end
-    for (int j = 0; j < ARRIVE_LAT; j++) in_flight = in_flight + SLOTS_W'(slots_r[j]);
-    vec_load = PENDING_W'(vec_count) + PENDING_W'(in_flight);
+    vec_load = LOAD_W'(vec_count) + LOAD_W'(!hold_gate_r) + LOAD_W'(!root_hold_r) + LOAD_W'(!hold);
+    for (int j = 0; j < ARRIVE_LAT; j++) vec_load = vec_load + LOAD_W'(slots_r[j]);
+  end
+
+  // A stop hold seen for k cycles has kept every slot younger than k - 2 cycles out
+  always_comb begin
+    slots_drained = 1'b1;
+    for (int j = 0; j < ARRIVE_LAT; j++) begin
+      if (slots_r[j] && (j + 3 <= 32'(u_collector.stop_wait_r))) slots_drained = 1'b0;
+    end
+    if (u_collector.stop_wait_r != '0 && !root_hold_r) slots_drained = 1'b0;
+    if (32'(u_collector.stop_wait_r) >= 2 && !hold_gate_r) slots_drained = 1'b0;
   end
 
   // Activity seen by the bench
   assign o_events = {
-    stopped, count_read && (32'(log_count) == LOG_RECORDS), hold && rst_n, pop != '0
+    stopped, count_read && (32'(log_count) == LOG_RECORDS), hold && rst_n, pop_send != '0
   };
 
   // PROPERTIES, PROOF FORM
@@ -249,17 +390,20 @@ module cmb_collector_fv
   a_pop_has_entry_f :
   assert property (@(posedge i_clk) !rst_n || (pop_empty == '0));
 
+  a_one_send_f :
+  assert property (@(posedge i_clk)
+    !rst_n || (((pop_send & (pop_send - 1'b1)) == '0) && ((pop_send & ~pop) == '0)));
+
   a_idle_all_popped_f :
   assert property (@(posedge i_clk) !rst_n || !idle || (pending_any == '0));
 
   a_log_count_range_f :
   assert property (@(posedge i_clk)
-    !rst_n || !count_read || (reg_rsp.rdata == REG_DATA_W'(log_count))
-    && (32'(log_count) <= LOG_RECORDS));
+    !rst_n || !count_read_r || !count_read || (32'(log_count) <= LOG_RECORDS));
 
   a_stop_limit_f :
   assert property (@(posedge i_clk)
-    !rst_n || !count_read || !stop_en_r || (log_count <= stop_limit_r));
+    !rst_n || !count_read || !stop_en_seen_r || (log_count <= stop_limit_seen_r));
 
   a_stopped_holds_f :
   assert property (@(posedge i_clk) !rst_n || !stopped || hold);
@@ -270,25 +414,53 @@ module cmb_collector_fv
   a_fails_accounted_f :
   assert property (@(posedge i_clk) !rst_n || (pending_r == unpopped));
 
+  a_records_in_order_f :
+  assert property (@(posedge i_clk) !rst_n || (flight_in_order
+    && (32'(requested) == 32'(written) + 32'(sends_in_flight))));
+
+  a_record_matches_f :
+  assert property (@(posedge i_clk) !rst_n || !u_collector.rec_arrives || record_matches);
+
+  a_flight_matches_f :
+  assert property (@(posedge i_clk) !rst_n || ((u_collector.rec_flight_r
+    == {rec_valid_r, send_stage_any(
+      fan_send_r
+  )}) && (u_collector.pop_flight_r == pop_stage_any(
+      fan_pop_r
+  ))));
+
+  a_tag_aligned_f :
+  assert property (@(posedge i_clk) !rst_n || tag_aligned);
+
+  a_compare_aligned_f :
+  assert property (@(posedge i_clk) !rst_n || (u_collector.compare_r == slots_r));
+
   a_taken_on_head_f :
   assert property (@(posedge i_clk) !rst_n || (((taken & ~head_vec) == '0)
     && ((vec_count != '0) || (taken == '0)) && ((vec_count == '0) || (head_vec & ~taken) != '0)));
 
   a_vec_fifo_shape_f :
-  assert property (@(posedge i_clk) !rst_n || ((32'(vec_count) <= FAIL_FIFO_DEPTH)
-    && (vec_wr_ptr == vec_rd_ptr + VEC_PTR_W'(vec_count)) && vec_all_failing));
+  assert property (@(posedge i_clk) !rst_n || ((32'(vec_count) <= DEPTH)
+    && (32'(vec_rd_ptr) < DEPTH) && (32'(vec_wr_ptr) < DEPTH)
+    && (32'(vec_wr_ptr) == ((32'(vec_rd_ptr) + 32'(vec_count)) % DEPTH)) && vec_all_failing));
 
   a_vec_fifo_room_f :
-  assert property (@(posedge i_clk) !rst_n || ((32'(vec_load) <= FAIL_FIFO_DEPTH)
-    && (hold_seen_r || (32'(vec_load) < FAIL_FIFO_DEPTH))));
+  assert property (@(posedge i_clk) !rst_n || ((32'(vec_load) <= DEPTH)
+    && (hold || (32'(vec_count) < HOLD_LEVEL))));
+
+  a_stop_hold_f :
+  assert property (@(posedge i_clk) !rst_n || hold || !(u_collector.stop_en_r
+    && !u_collector.abort_r && (requested == u_collector.stop_at_r)));
 
   a_records_requested_f :
   assert property (@(posedge i_clk) !rst_n || ((32'(requested) <= LOG_RECORDS)
-    && ((written + LOG_CNT_W'(reading) + LOG_CNT_W'(writing)) <= requested)));
+    && (written <= requested)));
 
-  a_reads_drained_f :
-  assert property (@(posedge i_clk) !rst_n || ((!reading || pop_one)
-    && (!u_collector.stopped_r || abort || (u_collector.stop_hold && (pop == '0) && !writing))));
+  a_stop_rule_f :
+  assert property (@(posedge i_clk) !rst_n || ((!u_collector.stop_hold || slots_drained)
+    && (!u_collector.stopped_r || abort || (u_collector.stop_hold && (pop == '0)
+    && (u_collector.pop_flight_r == '0) && (sends_in_flight == '0) && (slots_r == '0)
+    && (written == requested)))));
 
   a_stop_mode_latched_f :
   assert property (@(posedge i_clk) !rst_n || ((stop_en_r == u_collector.stop_en_r)
@@ -300,6 +472,20 @@ module cmb_collector_fv
   a_log_total_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !counts_kept_r || (total >= total_past_r));
 
+  function automatic logic [FABRIC_LAT-1:0] send_stage_any(
+      input logic [NUM_INST-1:0] stages[FABRIC_LAT]);
+    logic [FABRIC_LAT-1:0] any;
+    for (int k = 0; k < FABRIC_LAT; k++) any[k] = (stages[k] != '0);
+    return any;
+  endfunction
+
+  function automatic logic [FABRIC_LAT-1:0] pop_stage_any(
+      input logic [NUM_INST-1:0] stages[FABRIC_LAT]);
+    logic [FABRIC_LAT-1:0] any;
+    for (int k = 0; k < FABRIC_LAT; k++) any[k] = (stages[k] != '0);
+    return any;
+  endfunction
+
 `ifdef FORMAL
   // Reset in the first step, as the bench does
   logic init_r = 1'b1;
@@ -310,20 +496,26 @@ module cmb_collector_fv
     if (init_r) assume (!rst_n);
   end
 `else
+
   // PROPERTIES, SIMULATION FORM
   a_pop_has_entry :
   assert property (@(posedge i_clk) disable iff (!rst_n) pop_empty == '0);
+
+  a_one_send :
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+      pop_send
+  ) && (pop_send & ~pop) == '0);
 
   a_idle_all_popped :
   assert property (@(posedge i_clk) disable iff (!rst_n) idle |-> pending_any == '0);
 
   a_log_count_range :
-  assert property (@(posedge i_clk) disable iff (!rst_n) count_read |->
-    reg_rsp.rdata == REG_DATA_W'(log_count) && 32'(log_count) <= LOG_RECORDS);
+  assert property (@(posedge i_clk) disable iff (!rst_n) count_read_r && count_read |->
+    32'(log_count) <= LOG_RECORDS);
 
   a_stop_limit :
-  assert property (@(posedge i_clk) disable iff (!rst_n) count_read && stop_en_r |->
-    log_count <= stop_limit_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) count_read && stop_en_seen_r |->
+    log_count <= stop_limit_seen_r);
 
   a_stopped_holds :
   assert property (@(posedge i_clk) disable iff (!rst_n) stopped |-> hold);
@@ -334,28 +526,56 @@ module cmb_collector_fv
   a_fails_accounted :
   assert property (@(posedge i_clk) disable iff (!rst_n) pending_r == unpopped);
 
+  a_records_in_order :
+  assert property (@(posedge i_clk) disable iff (!rst_n) flight_in_order
+    && 32'(requested) == 32'(written) + 32'(sends_in_flight));
+
+  a_record_matches :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.rec_arrives |->
+    record_matches);
+
+  a_flight_matches :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.rec_flight_r
+    == {rec_valid_r, send_stage_any(
+      fan_send_r
+  )} && u_collector.pop_flight_r == pop_stage_any(
+      fan_pop_r
+  ));
+
+  a_tag_aligned :
+  assert property (@(posedge i_clk) disable iff (!rst_n) tag_aligned);
+
+  a_compare_aligned :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.compare_r == slots_r);
+
   a_taken_on_head :
   assert property (@(posedge i_clk) disable iff (!rst_n) (taken & ~head_vec) == '0
     && (vec_count != '0 || taken == '0) && (vec_count == '0 || (head_vec & ~taken) != '0));
 
   a_vec_fifo_shape :
-  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(vec_count) <= FAIL_FIFO_DEPTH
-    && vec_wr_ptr == vec_rd_ptr + VEC_PTR_W'(vec_count) && vec_all_failing);
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(vec_count) <= DEPTH
+    && 32'(vec_rd_ptr) < DEPTH && 32'(vec_wr_ptr) < DEPTH
+    && 32'(vec_wr_ptr) == (32'(vec_rd_ptr) + 32'(vec_count)) % DEPTH && vec_all_failing);
 
   a_vec_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    32'(vec_load) <= FAIL_FIFO_DEPTH && (hold_seen_r || 32'(vec_load) < FAIL_FIFO_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(vec_load) <= DEPTH
+    && (hold || 32'(vec_count) < HOLD_LEVEL));
+
+  a_stop_hold :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.stop_en_r
+    && !u_collector.abort_r && requested == u_collector.stop_at_r |-> hold);
 
   a_records_requested :
   assert property (@(posedge i_clk) disable iff (!rst_n) 32'(requested) <= LOG_RECORDS
-    && written + LOG_CNT_W'(reading) + LOG_CNT_W'(writing) <= requested);
+    && written <= requested);
 
-  a_read_pops_one :
-  assert property (@(posedge i_clk) disable iff (!rst_n) reading |-> pop_one);
+  a_stop_drains :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.stop_hold |-> slots_drained);
 
-  a_stopped_drained :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    u_collector.stopped_r && !abort |-> u_collector.stop_hold && pop == '0 && !writing);
+  a_stop_rule :
+  assert property (@(posedge i_clk) disable iff (!rst_n) u_collector.stopped_r && !abort |->
+    u_collector.stop_hold && pop == '0 && u_collector.pop_flight_r == '0
+    && sends_in_flight == '0 && slots_r == '0 && written == requested);
 
   a_stop_mode_latched :
   assert property (@(posedge i_clk) disable iff (!rst_n) stop_en_r == u_collector.stop_en_r

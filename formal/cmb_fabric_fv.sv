@@ -13,6 +13,7 @@ module cmb_fabric_fv
   localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
   localparam int unsigned SLOT_W = $bits(slot_t);
   localparam int unsigned HOLD_LAT = RETURN_LAT + 1 + FABRIC_LAT;  // hold request to idle slots
+  localparam int unsigned CAPTURE_LAT = 2 + FABRIC_LAT;  // collector hold to idle slots
   localparam int unsigned SEEN_W = 2;
 
   // FREE INPUTS
@@ -80,35 +81,37 @@ module cmb_fabric_fv
   logic                 tree_hold;
 
   cmb_fabric u_fabric (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_slot     (root_slot_r),
-      .i_grp_mask (grp_mask),
-      .o_slot     (slot),
-      .o_member   (member),
-      .i_fail_flag(fail_flag),
-      .i_hold_req (hold_req),
-      .o_fail_vec (fail_vec),
-      .o_hold     (tree_hold)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_slot        (root_slot_r),
+      .i_grp_mask    (grp_mask),
+      .o_slot        (slot),
+      .o_member      (member),
+      .i_fail_flag   (fail_flag),
+      .i_hold_req    (hold_req),
+      .i_capture_hold(capture_hold),
+      .o_fail_vec    (fail_vec),
+      .o_hold        (tree_hold)
   );
 
-  assign hold = tree_hold || capture_hold;
+  assign hold = tree_hold;
 
   // GHOST
   // The root stream and the group mask delayed by the fabric latency, the
   // return inputs delayed by the return latency, whether a hold request was
   // raised in each of the last cycles, and how often each wrapper has seen
   // the watched slot. Everything clears with reset, as the fabric does.
-  slot_t [FABRIC_LAT-1:0]               slot_hist_r;
-  logic  [FABRIC_LAT-1:0][NUM_INST-1:0] mask_hist_r;
-  logic  [RETURN_LAT-1:0][NUM_INST-1:0] fail_hist_r;
-  logic  [RETURN_LAT-1:0]               hold_hist_r;
-  logic  [  HOLD_LAT-1:0]               raised_hist_r;
-  logic  [  NUM_INST-1:0][  SEEN_W-1:0] seen_r;
-  logic  [FABRIC_LAT-1:0]               watch_hist_r;
-  logic  [  NUM_INST-1:0]               watch_member_r;  // group mask of the watched slot
-  logic  [  NUM_INST-1:0]               watch_here;
-  logic                                 watch_due;
+  slot_t [ FABRIC_LAT-1:0]               slot_hist_r;
+  logic  [ FABRIC_LAT-1:0][NUM_INST-1:0] mask_hist_r;
+  logic  [ RETURN_LAT-1:0][NUM_INST-1:0] fail_hist_r;
+  logic  [ RETURN_LAT-1:0]               hold_hist_r;
+  logic  [   HOLD_LAT-1:0]               raised_hist_r;
+  logic  [CAPTURE_LAT-1:0]               capture_hist_r;
+  logic  [   NUM_INST-1:0][  SEEN_W-1:0] seen_r;
+  logic  [ FABRIC_LAT-1:0]               watch_hist_r;
+  logic  [   NUM_INST-1:0]               watch_member_r;  // group mask of the watched slot
+  logic  [   NUM_INST-1:0]               watch_here;
+  logic                                  watch_due;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -117,16 +120,18 @@ module cmb_fabric_fv
       fail_hist_r    <= '0;
       hold_hist_r    <= '0;
       raised_hist_r  <= '0;
+      capture_hist_r <= '0;
       seen_r         <= '0;
       watch_hist_r   <= '0;
       watch_member_r <= '0;
     end else begin
-      slot_hist_r   <= {slot_hist_r[FABRIC_LAT-2:0], root_slot_r};
-      mask_hist_r   <= {mask_hist_r[FABRIC_LAT-2:0], grp_mask};
-      fail_hist_r   <= {fail_hist_r[RETURN_LAT-2:0], fail_flag};
-      hold_hist_r   <= {hold_hist_r[RETURN_LAT-2:0], |hold_req};
+      slot_hist_r <= {slot_hist_r[FABRIC_LAT-2:0], root_slot_r};
+      mask_hist_r <= {mask_hist_r[FABRIC_LAT-2:0], grp_mask};
+      fail_hist_r <= {fail_hist_r[RETURN_LAT-2:0], fail_flag};
+      hold_hist_r <= {hold_hist_r[RETURN_LAT-2:0], |hold_req};
       raised_hist_r <= {raised_hist_r[HOLD_LAT-2:0], |hold_req};
-      watch_hist_r  <= {watch_hist_r[FABRIC_LAT-2:0], root_slot_r.tag.pc[0]};
+      capture_hist_r <= {capture_hist_r[CAPTURE_LAT-2:0], capture_hold};
+      watch_hist_r <= {watch_hist_r[FABRIC_LAT-2:0], root_slot_r.tag.pc[0]};
       if (root_slot_r.tag.pc[0]) watch_member_r <= grp_mask;
       for (int i = 0; i < NUM_INST; i++) begin
         if (watch_here[i] && (seen_r[i] != '1)) seen_r[i] <= seen_r[i] + 1'b1;
@@ -166,11 +171,16 @@ module cmb_fabric_fv
   assert property (@(posedge i_clk)
     !rst_n || !raised_hist_r[HOLD_LAT-1] || (slot == {NUM_INST{SLOT_IDLE}}));
 
+  a_capture_idle_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !capture_hist_r[CAPTURE_LAT-1] || (slot == {NUM_INST{SLOT_IDLE}}));
+
   a_fail_return_f :
   assert property (@(posedge i_clk) !rst_n || (fail_vec == fail_hist_r[RETURN_LAT-1]));
 
   a_hold_return_f :
-  assert property (@(posedge i_clk) !rst_n || (tree_hold == hold_hist_r[RETURN_LAT-1]));
+  assert property (@(posedge i_clk)
+    !rst_n || (tree_hold == (hold_hist_r[RETURN_LAT-1] || capture_hist_r[0])));
 
 `ifdef FORMAL
   // Reset in the first step, as the bench does
@@ -204,11 +214,16 @@ module cmb_fabric_fv
   assert property (@(posedge i_clk) disable iff (!rst_n)
     raised_hist_r[HOLD_LAT-1] |-> slot == {NUM_INST{SLOT_IDLE}});
 
+  a_capture_idle :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    capture_hist_r[CAPTURE_LAT-1] |-> slot == {NUM_INST{SLOT_IDLE}});
+
   a_fail_return :
   assert property (@(posedge i_clk) disable iff (!rst_n) fail_vec == fail_hist_r[RETURN_LAT-1]);
 
   a_hold_return :
-  assert property (@(posedge i_clk) disable iff (!rst_n) tree_hold == hold_hist_r[RETURN_LAT-1]);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    tree_hold == (hold_hist_r[RETURN_LAT-1] || capture_hist_r[0]));
 `endif
 
 endmodule

@@ -13,12 +13,12 @@ module cmb_hold_fv
   localparam int unsigned NUM_WRAP = 2;  // wrappers with a fail FIFO
   localparam int unsigned FANOUT = 8;
   localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
-  localparam int unsigned CNT_W = $clog2(FAIL_FIFO_DEPTH + 1);
-  localparam int unsigned PTR_W = $clog2(FAIL_FIFO_DEPTH);
+  localparam int unsigned DEPTH = fail_fifo_depth(NUM_INST);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned FLAGS_W = $clog2(RETURN_LAT + 1);
   localparam int unsigned LOAD_W = CNT_W + 2;  // holds any count plus the reads in flight
-  localparam int unsigned HOLD_WINDOW = RETURN_LAT + 1 + FABRIC_LAT + WRAP_FLAG_LAT;
-  localparam int unsigned HOLD_LEVEL = FAIL_FIFO_DEPTH - HOLD_WINDOW;  // as the wrapper sets it
+  localparam int unsigned HOLD_LEVEL = DEPTH - hold_window(NUM_INST) + 1;  // the specification's
 
   // The first and the last instance, in separate leaves of the hold tree
   // once the build has more than eight.
@@ -36,6 +36,7 @@ module cmb_hold_fv
   logic [NUM_WRAP-1:0] pop_want;
   logic [NUM_WRAP-1:0] watch_pick;
   logic                capture_hold;
+  logic [NUM_WRAP-1:0] send_pick;
 
   assign rst_n        = |i_stim[7:0];
   assign issue_pick   = i_stim[8] | i_stim[9];
@@ -45,6 +46,7 @@ module cmb_hold_fv
   assign pop_want     = i_stim[29+:NUM_WRAP] & i_stim[31+:NUM_WRAP] & {NUM_WRAP{i_stim[33]}};
   assign watch_pick   = i_stim[34+:NUM_WRAP] & i_stim[36+:NUM_WRAP];
   assign capture_hold = &i_stim[41:38];
+  assign send_pick    = i_stim[42+:NUM_WRAP];
 
   // ROOT REGISTER
   // The sequencer's rule: an idle slot in every cycle of the hold, otherwise
@@ -67,7 +69,8 @@ module cmb_hold_fv
   end
 
   // FABRIC
-  // Wrappers without a FIFO never fail and never hold.
+  // Wrappers without a FIFO never fail and never hold. The collector's hold
+  // is any registered bit.
   slot_t [NUM_INST-1:0] slot;
   logic  [NUM_INST-1:0] member;
   logic  [NUM_INST-1:0] fail_flag;
@@ -87,19 +90,20 @@ module cmb_hold_fv
   end
 
   cmb_fabric u_fabric (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_slot     (root_slot_r),
-      .i_grp_mask (member_pick),
-      .o_slot     (slot),
-      .o_member   (member),
-      .i_fail_flag(fail_flag),
-      .i_hold_req (hold_req),
-      .o_fail_vec (fail_vec),
-      .o_hold     (tree_hold)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_slot        (root_slot_r),
+      .i_grp_mask    (member_pick),
+      .o_slot        (slot),
+      .o_member      (member),
+      .i_fail_flag   (fail_flag),
+      .i_hold_req    (hold_req),
+      .i_capture_hold(capture_hold),
+      .o_fail_vec    (fail_vec),
+      .o_hold        (tree_hold)
   );
 
-  assign hold = tree_hold || capture_hold;
+  assign hold = tree_hold;
 
   // WRAPPER PIPELINES
   // A wrapper is a fixed delay of WRAP_FLAG_LAT cycles from its slot to its
@@ -122,15 +126,16 @@ module cmb_hold_fv
 
   // FAIL FIFOS
   // The collector pops only entries that are there, which the collector proof
-  // shows, and may otherwise pop at any time or never. The row bit of an entry
-  // marks the watched compare result.
+  // shows, and may otherwise pop at any time or never, with or without a
+  // record. The row bit of an entry marks the watched compare result.
   logic [NUM_WRAP-1:0] pop;
+  logic [NUM_WRAP-1:0] send;
   logic [NUM_WRAP-1:0] watch_push;
-  fail_entry_t [NUM_WRAP-1:0] entry;
+  fail_entry_t [NUM_WRAP-1:0] rec;
   logic [NUM_WRAP-1:0][CNT_W-1:0] count;
   logic [NUM_WRAP-1:0] full;
-  logic [NUM_WRAP-1:0] shape_ok;  // write pointer count entries past the read pointer
-  logic [NUM_WRAP-1:0] tags_ok;  // the tag bit marks the watched entry alone
+  logic [NUM_WRAP-1:0] shape_ok;  // pointers in range, write pointer count entries past the read pointer
+  logic [NUM_WRAP-1:0] tags_ok;  // the tag bit marks the watched entry alone, every bit fails
   logic [NUM_WRAP-1:0] watch_live_r;
   logic [NUM_WRAP-1:0] watch_done_r;
   logic [NUM_WRAP-1:0][CNT_W-1:0] watch_place_r;
@@ -140,6 +145,7 @@ module cmb_hold_fv
 
     assign push[w] = reads_r[w][WRAP_FLAG_LAT-1] && fail_pick[w];
     assign pop[w]  = pop_want[w] && (count[w] != '0);
+    assign send[w] = pop[w] && send_pick[w];
 
     always_comb begin
       push_addr     = '0;
@@ -155,7 +161,8 @@ module cmb_hold_fv
         .i_addr    (push_addr),
         .i_bits    (DATA_W_MAX'(1)),
         .i_pop     (pop[w]),
-        .o_entry   (entry[w]),
+        .i_pop_send(send[w]),
+        .o_rec     (rec[w]),
         .o_hold_req(wrap_hold[w])
     );
 
@@ -164,12 +171,15 @@ module cmb_hold_fv
 
     always_comb begin
       logic [PTR_W-1:0] index;
-      shape_ok[w] = (u_fifo.u_fifo.wr_ptr_r == u_fifo.u_fifo.rd_ptr_r + PTR_W'(count[w]));
-      tags_ok[w]  = 1'b1;
-      for (int s = 0; s < FAIL_FIFO_DEPTH; s++) begin
-        index = u_fifo.u_fifo.rd_ptr_r + PTR_W'(s);
-        if ((CNT_W'(s) < count[w]) && (u_fifo.u_fifo.entry_r[index][1]
-            != (watch_live_r[w] && (watch_place_r[w] == CNT_W'(s))))) begin
+      shape_ok[w] = (32'(u_fifo.u_fifo.wr_ptr_r)
+                     == (32'(u_fifo.u_fifo.rd_ptr_r) + 32'(count[w])) % DEPTH)
+                  && (32'(u_fifo.u_fifo.rd_ptr_r) < DEPTH) && (32'(count[w]) <= DEPTH);
+      tags_ok[w] = 1'b1;
+      for (int s = 0; s < DEPTH; s++) begin
+        index = PTR_W'((32'(u_fifo.u_fifo.rd_ptr_r) + s) % DEPTH);
+        if ((CNT_W'(s) < count[w]) && ((u_fifo.u_fifo.entry_r[index][1]
+            != (watch_live_r[w] && (watch_place_r[w] == CNT_W'(s))))
+            || !u_fifo.u_fifo.entry_r[index][0])) begin
           tags_ok[w] = 1'b0;
         end
       end
@@ -183,7 +193,10 @@ module cmb_hold_fv
   // so that pushes, entries and fail vector bits can be matched up. The read
   // slots in the fabric are tracked by kind.
   logic [  NUM_WRAP-1:0]              watch_pop;
-  logic [  NUM_WRAP-1:0]              tagged_pop;
+  logic [  NUM_WRAP-1:0]              watch_sent_r;  // the watched entry left with a record
+  logic [  NUM_WRAP-1:0]              sent_r;
+  logic [  NUM_WRAP-1:0]              tagged_rec;
+  logic [  NUM_WRAP-1:0]              rec_ok;
   logic [  NUM_WRAP-1:0][FLAGS_W-1:0] flags_out_r;  // flags pushed, not yet in the fail vector
   logic [  NUM_WRAP-1:0][  CNT_W-1:0] model_count_r;
   logic [FABRIC_LAT-1:0]              fabric_reads_r;  // read slots on each tree level
@@ -191,8 +204,9 @@ module cmb_hold_fv
   always_comb begin
     for (int w = 0; w < NUM_WRAP; w++) begin
       watch_push[w] = push[w] && watch_pick[w] && !watch_live_r[w] && !watch_done_r[w];
-      watch_pop[w]  = pop[w] && watch_live_r[w] && (watch_place_r[w] == '0);
-      tagged_pop[w] = pop[w] && (entry[w].addr.row[0] == 1'b1);
+      watch_pop[w] = pop[w] && watch_live_r[w] && (watch_place_r[w] == '0);
+      tagged_rec[w] = (rec[w].addr.row[0] == 1'b1);
+      rec_ok[w] = sent_r[w] ? (rec[w].bits == DATA_W_MAX'(1)) : (rec[w] == '0);
     end
   end
 
@@ -200,11 +214,15 @@ module cmb_hold_fv
     if (!rst_n) begin
       watch_live_r   <= '0;
       watch_done_r   <= '0;
+      watch_sent_r   <= '0;
+      sent_r         <= '0;
       watch_place_r  <= '0;
       flags_out_r    <= '0;
       model_count_r  <= '0;
       fabric_reads_r <= '0;
     end else begin
+      watch_sent_r <= watch_pop & send;
+      sent_r       <= send;
       for (int w = 0; w < NUM_WRAP; w++) begin
         if (watch_push[w]) begin
           watch_live_r[w]  <= 1'b1;
@@ -233,6 +251,7 @@ module cmb_hold_fv
   logic [NUM_WRAP-1:0]              leaf_level_ok;
   logic [NUM_WRAP-1:0]              root_level_ok;
   logic [NUM_WRAP-1:0]              fabric_ok;
+  logic [NUM_WRAP-1:0]              hold_reg_ok;
 
   always_comb begin
     for (int w = 0; w < NUM_WRAP; w++) begin
@@ -244,6 +263,7 @@ module cmb_hold_fv
       leaf_level_ok[w] = u_fabric.hold_leaf_r[WRAP_INST[w]/FANOUT] || (32'(count[w]) <= HOLD_LEVEL);
       root_level_ok[w] = u_fabric.hold_root_r || (32'(count[w]) <= HOLD_LEVEL + 1);
       fabric_ok[w] = ((slot[WRAP_INST[w]].kind == OP_READ) == fabric_reads_r[FABRIC_LAT-1]);
+      hold_reg_ok[w] = (wrap_hold[w] == (32'(count[w]) >= HOLD_LEVEL));
     end
   end
 
@@ -259,7 +279,7 @@ module cmb_hold_fv
   assert property (@(posedge i_clk) !rst_n || (count == model_count_r));
 
   a_watch_order_f :
-  assert property (@(posedge i_clk) !rst_n || (tagged_pop == watch_pop));
+  assert property (@(posedge i_clk) !rst_n || ((tagged_rec == watch_sent_r) && (rec_ok == '1)));
 
   a_watch_inside_f :
   assert property (@(posedge i_clk) !rst_n || ((!watch_live_r[0] || (watch_place_r[0] < count[0]))
@@ -273,11 +293,11 @@ module cmb_hold_fv
     && ((count[1] != '0) || !wrap_hold[1])));
 
   a_room_for_load_f :
-  assert property (@(posedge i_clk) !rst_n || ((32'(load[0]) <= FAIL_FIFO_DEPTH)
-    && (32'(load[1]) <= FAIL_FIFO_DEPTH)));
+  assert property (@(posedge i_clk) !rst_n || ((32'(load[0]) <= DEPTH) && (32'(load[1]) <= DEPTH)));
 
   a_hold_levels_f :
-  assert property (@(posedge i_clk) !rst_n || ((leaf_level_ok == '1) && (root_level_ok == '1)));
+  assert property (@(posedge i_clk) !rst_n || ((leaf_level_ok == '1) && (root_level_ok == '1)
+    && (hold_reg_ok == '1)));
 
   a_fifo_state_f :
   assert property (@(posedge i_clk) !rst_n || ((tags_ok == '1) && (shape_ok == '1)
@@ -301,7 +321,7 @@ module cmb_hold_fv
   assert property (@(posedge i_clk) disable iff (!rst_n) count == model_count_r);
 
   a_watch_order :
-  assert property (@(posedge i_clk) disable iff (!rst_n) tagged_pop == watch_pop);
+  assert property (@(posedge i_clk) disable iff (!rst_n) tagged_rec == watch_sent_r && rec_ok == '1);
 
   a_watch_inside :
   assert property (@(posedge i_clk) disable iff (!rst_n)
@@ -317,11 +337,11 @@ module cmb_hold_fv
 
   a_room_for_load :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    32'(load[0]) <= FAIL_FIFO_DEPTH && 32'(load[1]) <= FAIL_FIFO_DEPTH);
+    32'(load[0]) <= DEPTH && 32'(load[1]) <= DEPTH);
 
   a_hold_levels :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    leaf_level_ok == '1 && root_level_ok == '1);
+    leaf_level_ok == '1 && root_level_ok == '1 && hold_reg_ok == '1);
 
   a_fifo_state :
   assert property (@(posedge i_clk) disable iff (!rst_n) tags_ok == '1 && shape_ok == '1

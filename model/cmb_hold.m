@@ -2,18 +2,18 @@ const
   NUM_WRAP      : 2;
   RUN_SLOTS     : 8;   -- slots issued by one run
   FABRIC_STAGES : 1;   -- root register to wrapper input
-  WRAP_STAGES   : 2;   -- wrapper input to fail flag and FIFO push
+  WRAP_STAGES   : 1;   -- wrapper input to fail flag and FIFO push
   RETURN_STAGES : 2;   -- fail flags and hold requests back to the root
-  POP_STAGES    : 1;   -- collector pop to wrapper FIFO
-  DATA_STAGES   : 1;   -- wrapper FIFO head to log write
-  WINDOW        : RETURN_STAGES + 1 + FABRIC_STAGES + WRAP_STAGES;
-  FIFO_SPARE    : 2;   -- entries beyond the window, so issue goes on while fails wait
+  POP_STAGES    : 1 + FABRIC_STAGES;   -- pop register and pop fan-out to the wrapper FIFO
+  DATA_STAGES   : 1 + FABRIC_STAGES;   -- wrapper record register and record OR tree
+  WINDOW        : 1 + RETURN_STAGES + 1 + FABRIC_STAGES + WRAP_STAGES;
+  FIFO_SPARE    : 1;   -- entries beyond the window; the RTL adds the push-to-pop latency
   FIFO_DEPTH    : WINDOW + FIFO_SPARE;
   VEC_DEPTH     : WINDOW + FIFO_SPARE;
   LOG_SIZE      : 2;
   STOP_MAX      : 2;
   OVERFLOW_MAX  : 3;   -- saturating overflow counter
-  STALL_MAX     : WINDOW;   -- busy cycles without issue or consumption
+  STALL_MAX     : WINDOW + 2;   -- busy cycles without issue or consumption
 
 type
   wrap_t     : 0 .. NUM_WRAP - 1;
@@ -50,7 +50,10 @@ var
   fabric     : array [0 .. FABRIC_STAGES - 1] of slot_t;
   wrap       : array [0 .. WRAP_STAGES - 1] of slot_t;
   flags      : array [0 .. RETURN_STAGES - 1] of flags_t;
-  hold_ret   : array [0 .. RETURN_STAGES - 1] of boolean;
+  wrap_hold  : array [wrap_t] of boolean;   -- registered hold request of each wrapper
+  hold_ret   : array [0 .. RETURN_STAGES - 2] of boolean;   -- hold tree below the root
+  coll_hold  : boolean;   -- registered collector hold
+  root_hold  : boolean;   -- fabric root hold register, seen by the sequencer
   fail_fifo  : array [wrap_t] of fifo_t;
 
   -- collector and log
@@ -111,9 +114,6 @@ begin
   if vec_fifo.count != 0 then return false; endif;
   for i : wrap_t do
     if fail_fifo[i].count != 0 then return false; endif;
-  endfor;
-  for k : 0 .. RETURN_STAGES - 1 do
-    if hold_ret[k] then return false; endif;
   endfor;
   return reads_empty();
 end;
@@ -248,9 +248,14 @@ begin
   undefine fabric;
   undefine wrap;
   undefine flags;
-  for k : 0 .. RETURN_STAGES - 1 do
+  for i : wrap_t do
+    wrap_hold[i] := false;
+  endfor;
+  for k : 0 .. RETURN_STAGES - 2 do
     hold_ret[k] := false;
   endfor;
+  coll_hold := false;
+  root_hold := false;
   for i : wrap_t do
     fail_fifo[i].count := 0;
     undefine fail_fifo[i].entry;
@@ -277,8 +282,9 @@ rule "clock"
   phase != IDLE & (pattern = 0 | !isundefined(wrap[WRAP_STAGES - 1]))
 ==>
 var
-  wrap_hold   : boolean;
-  hold_in     : boolean;
+  wrap_hold_nxt : array [wrap_t] of boolean;
+  tree_hold   : boolean;
+  vec_level   : 0 .. VEC_DEPTH + 1;
   halted      : boolean;
   progress    : boolean;
   head        : flags_t;
@@ -308,24 +314,31 @@ begin
   elsif phase = ABORTING & slots_empty() & capture_empty() then
     end_run(true);
   else
-    if halted & slots_empty() & reads_empty() then
+    if halted & root_hold & slots_empty() & reads_empty() then
       stopped := true;
     endif;
 
-    -- hold sources
-    wrap_hold := false;
+    -- hold sources, registered: each wrapper from its level after this
+    -- cycle's pop, the collector from its vector count with the arriving vector
     for i : wrap_t do
       popping := false;
       if !isundefined(pop_pipe[POP_STAGES - 1].tag) then
         popping := pop_pipe[POP_STAGES - 1].take[i];
       endif;
       if popping then
-        if fail_fifo[i].count - 1 >= FIFO_DEPTH - WINDOW then wrap_hold := true; endif;
+        wrap_hold_nxt[i] := fail_fifo[i].count - 1 >= FIFO_DEPTH - WINDOW;
       else
-        if fail_fifo[i].count >= FIFO_DEPTH - WINDOW then wrap_hold := true; endif;
+        wrap_hold_nxt[i] := fail_fifo[i].count >= FIFO_DEPTH - WINDOW;
       endif;
     endfor;
-    hold_in := hold_ret[RETURN_STAGES - 1] | halted | vec_fifo.count >= VEC_DEPTH - WINDOW;
+    vec_level := vec_fifo.count;
+    if !isundefined(flags[RETURN_STAGES - 1].tag) then
+      if any_bit(flags[RETURN_STAGES - 1].vec) then vec_level := vec_level + 1; endif;
+    endif;
+    tree_hold := false;
+    for i : wrap_t do
+      if wrap_hold[i] then tree_hold := true; endif;
+    endfor;
 
     -- log write
     if !isundefined(data_pipe[DATA_STAGES - 1].tag) then
@@ -432,19 +445,31 @@ begin
     endif;
 
     -- sequencer issue
-    if phase = RUN & !hold_in & next_slot < RUN_SLOTS then
+    if phase = RUN & !root_hold & next_slot < RUN_SLOTS then
       root_nxt := next_slot;
       next_slot := next_slot + 1;
       progress := true;
     endif;
 
+    -- hold registers; the collector's takes the stop state of the next cycle
+    root_hold := hold_ret[RETURN_STAGES - 2] | coll_hold;
+    for k : 0 .. RETURN_STAGES - 2 do
+      if k < RETURN_STAGES - 2 then
+        hold_ret[RETURN_STAGES - 2 - k] := hold_ret[RETURN_STAGES - 3 - k];
+      else
+        hold_ret[0] := tree_hold;
+      endif;
+    endfor;
+    for i : wrap_t do
+      wrap_hold[i] := wrap_hold_nxt[i];
+    endfor;
+    coll_hold := stop_hold() | vec_level >= VEC_DEPTH - WINDOW;
+
     -- pipeline registers
     for k : 0 .. RETURN_STAGES - 1 do
       if k < RETURN_STAGES - 1 then
-        hold_ret[RETURN_STAGES - 1 - k] := hold_ret[RETURN_STAGES - 2 - k];
         flags[RETURN_STAGES - 1 - k] := flags[RETURN_STAGES - 2 - k];
       else
-        hold_ret[0] := wrap_hold;
         flags[0] := flags_nxt;
       endif;
     endfor;
@@ -544,7 +569,8 @@ invariant "idle means nothing in flight"
   phase = IDLE -> (slots_empty() & capture_empty());
 
 invariant "stopped only with the window drained at N records"
-  stopped -> (phase = RUN & mode = STOP_MODE & log_count = stop_n & slots_empty() & reads_empty());
+  stopped -> (phase = RUN & mode = STOP_MODE & log_count = stop_n & root_hold & slots_empty()
+              & reads_empty());
 
 invariant "log writes follow requests"
   log_written <= log_count;

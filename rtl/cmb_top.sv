@@ -78,6 +78,7 @@ module cmb_top
 );
 
   localparam int unsigned BYTE_MASK_W = DATA_W_MAX / 8;
+  localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
   localparam int unsigned STACK_DEPTH_W = $clog2(LOOP_DEPTH + 1);
 
   // RESETS
@@ -182,63 +183,64 @@ module cmb_top
   end
 
   // REGISTER FILE
-  logic                                            grp_valid;
-  logic        [     NUM_INST-1:0]                 grp_mask;
-  logic        [      DEPTH_W-1:0]                 grp_depth_max;
-  logic        [         AW_W-1:0]                 grp_aw_max;
-  logic                                            grp_last;
-  logic                                            grp_empty;
-  logic                                            grp_next;
-  logic                                            run_active;
-  logic                                            run_start;
-  logic                                            mem_start;
-  slot_t                                           root_slot;
-  logic                                            hold;
-  logic        [     NUM_INST-1:0]                 test_mode;
+  logic                            grp_valid;
+  logic        [     NUM_INST-1:0] grp_mask;
+  logic        [      DEPTH_W-1:0] grp_depth_max;
+  logic        [         AW_W-1:0] grp_aw_max;
+  logic                            grp_last;
+  logic                            grp_empty;
+  logic                            grp_next;
+  logic                            run_active;
+  logic                            run_start;
+  logic                            mem_start;
+  slot_t                           root_slot;
+  logic                            hold;
+  logic        [     NUM_INST-1:0] test_mode;
 
-  logic                                            seq_start;
-  logic                                            seq_abort;
-  logic                                            seq_resume;
-  mode_reg_t                                       mode;
-  logic        [       STEP_W-1:0]                 step_budget;
-  logic                                            ucode_we;
-  logic        [         PC_W-1:0]                 ucode_addr;
-  logic        [      INSTR_W-1:0]                 ucode_wdata;
-  logic        [  BYTE_MASK_W-1:0]                 byte_mask;
-  logic        [     NUM_INST-1:0]                 inst_sel;
-  logic        [     BUDGET_W-1:0]                 toggle_budget;
-  logic                                            seq_busy;
-  logic                                            done_pulse;
-  err_code_e                                       err_code;
-  logic                                            aborted;
-  logic                                            stopped;
-  logic                                            pass_start;
-  logic                                            pass_end;
-  logic                                            retest_pass;
-  logic                                            retest_go;
-  logic                                            grp_end;
-  logic                                            rewind;
-  logic                                            capture_idle;
-  logic                                            rom_run;
-  logic                                            rom_sel_empty;
-  logic        [      DEPTH_W-1:0]                 rom_len;
-  logic                                            rom_mismatch;
-  logic                                            ra_valid;
-  logic                                            fuse_busy;
-  logic                                            fuse_irq;
-  logic                                            chain_busy;
-  reg_req_t                                        reg_req;
-  reg_rsp_t                                        diag_rsp;
-  reg_rsp_t                                        repair_rsp;
-  reg_rsp_t                                        fuse_rsp;
-  reg_rsp_t                                        rom_rsp;
-  logic        [         PC_W-1:0]                 pc;
-  logic        [STACK_DEPTH_W-1:0]                 stack_depth;
-  logic        [       STEP_W-1:0]                 steps;
-  logic        [     NUM_INST-1:0]                 overweight;
-  logic        [     NUM_INST-1:0]                 fail_vec;
-  logic        [     NUM_INST-1:0][FAIL_CNT_W-1:0] fail_count;
-  status_reg_t                                     status;
+  logic                            seq_start;
+  logic                            seq_abort;
+  logic                            seq_resume;
+  mode_reg_t                       mode;
+  logic        [       STEP_W-1:0] step_budget;
+  logic                            ucode_we;
+  logic        [         PC_W-1:0] ucode_addr;
+  logic        [      INSTR_W-1:0] ucode_wdata;
+  logic        [  BYTE_MASK_W-1:0] byte_mask;
+  logic        [     NUM_INST-1:0] inst_sel;
+  logic        [     BUDGET_W-1:0] toggle_budget;
+  logic                            seq_busy;
+  logic                            done_pulse;
+  err_code_e                       err_code;
+  logic                            aborted;
+  logic                            stopped;
+  logic                            pass_start;
+  logic                            pass_end;
+  logic                            retest_pass;
+  logic                            retest_go;
+  logic                            grp_end;
+  logic                            rewind;
+  logic                            capture_idle;
+  logic                            rom_run;
+  logic                            rom_sel_empty;
+  logic        [      DEPTH_W-1:0] rom_len;
+  logic                            rom_mismatch;
+  logic                            ra_valid;
+  logic                            fuse_busy;
+  logic                            fuse_irq;
+  logic                            chain_busy;
+  reg_req_t                        reg_req;
+  reg_rsp_t                        diag_rsp;
+  reg_rsp_t                        repair_rsp;
+  reg_rsp_t                        fuse_rsp;
+  reg_rsp_t                        rom_rsp;
+  logic        [         PC_W-1:0] pc;
+  logic        [STACK_DEPTH_W-1:0] stack_depth;
+  logic        [       STEP_W-1:0] steps;
+  logic        [     NUM_INST-1:0] overweight;
+  logic        [     NUM_INST-1:0] fail_vec;
+  cnt_req_t                        cnt_req;
+  logic        [   FAIL_CNT_W-1:0] cnt_root;
+  status_reg_t                     status;
 
   cmb_regfile #(
       .HAS_REPAIR(HAS_REPAIR),
@@ -285,7 +287,8 @@ module cmb_top
       .i_group        (grp_mask),
       .i_overweight   (overweight),
       .i_fail_vec     (fail_vec),
-      .i_fail_count   (fail_count),
+      .o_cnt_req      (cnt_req),
+      .i_cnt          (cnt_root),
       .i_repair_valid (o_repair_valid),
       .i_pass_start   (pass_start),
       .i_stopped_diag (stopped),
@@ -372,27 +375,51 @@ module cmb_top
   );
 
   // BROADCAST FABRIC
-  // The collector's holds skip the return tree and meet the tree's hold here.
   slot_t [NUM_INST-1:0] wrap_slot;
   logic  [NUM_INST-1:0] member;
   logic  [NUM_INST-1:0] fail_flag;
   logic  [NUM_INST-1:0] hold_req;
-  logic                 tree_hold;
   logic                 capture_hold;
 
-  assign hold = tree_hold | capture_hold;
-
   cmb_fabric u_fabric (
-      .i_clk      (i_clk),
-      .i_rst_n    (core_rst_n),
-      .i_slot     (root_slot),
-      .i_grp_mask (grp_mask & {NUM_INST{run_active}}),
-      .o_slot     (wrap_slot),
-      .o_member   (member),
-      .i_fail_flag(fail_flag),
-      .i_hold_req (hold_req),
-      .o_fail_vec (fail_vec),
-      .o_hold     (tree_hold)
+      .i_clk         (i_clk),
+      .i_rst_n       (core_rst_n),
+      .i_slot        (root_slot),
+      .i_grp_mask    (grp_mask & {NUM_INST{run_active}}),
+      .o_slot        (wrap_slot),
+      .o_member      (member),
+      .i_fail_flag   (fail_flag),
+      .i_hold_req    (hold_req),
+      .i_capture_hold(capture_hold),
+      .o_fail_vec    (fail_vec),
+      .o_hold        (hold)
+  );
+
+  // FAIL COUNT TREES
+  cnt_req_t [NUM_INST-1:0]                 wrap_cnt_req;
+  logic     [NUM_INST-1:0][FAIL_CNT_W-1:0] wrap_cnt;
+
+  cmb_fanout_tree #(
+      .WIDTH    ($bits(cnt_req_t)),
+      .N        (NUM_INST),
+      .BROADCAST(1'b1),
+      .LEVELS   (FABRIC_LAT)
+  ) u_cnt_fanout (
+      .i_clk  (i_clk),
+      .i_rst_n(core_rst_n),
+      .i_data (cnt_req),
+      .o_data (wrap_cnt_req)
+  );
+
+  cmb_or_tree #(
+      .WIDTH (FAIL_CNT_W),
+      .N     (NUM_INST),
+      .LEVELS(FABRIC_LAT)
+  ) u_cnt_return (
+      .i_clk  (i_clk),
+      .i_rst_n(core_rst_n),
+      .i_data (wrap_cnt),
+      .o_data (cnt_root)
   );
 
   // MEMORY WRAPPERS
@@ -401,8 +428,9 @@ module cmb_top
   mem_addr_t    [NUM_INST-1:0]                 cmp_addr;
   tag_t         [NUM_INST-1:0]                 cmp_tag;
   bg_t          [NUM_INST-1:0]                 cmp_bg;
-  logic         [NUM_INST-1:0]                 fifo_pop;
-  fail_entry_t  [NUM_INST-1:0]                 fifo_entry;
+  logic         [NUM_INST-1:0]                 wrap_pop;
+  logic         [NUM_INST-1:0]                 wrap_pop_send;
+  fail_entry_t  [NUM_INST-1:0]                 wrap_rec;
   logic         [NUM_INST-1:0]                 repair_update;
   repair_word_t [NUM_INST-1:0]                 repair_segment;
 
@@ -420,14 +448,16 @@ module cmb_top
         .i_byte_mask     (byte_mask),
         .o_fail_flag     (fail_flag[i]),
         .o_hold_req      (hold_req[i]),
-        .o_fail_count    (fail_count[i]),
         .o_cmp_valid     (cmp_valid[i]),
         .o_cmp_bits      (cmp_bits[i]),
         .o_cmp_addr      (cmp_addr[i]),
         .o_cmp_tag       (cmp_tag[i]),
         .o_cmp_bg        (cmp_bg[i]),
-        .i_fifo_pop      (fifo_pop[i]),
-        .o_fifo_entry    (fifo_entry[i]),
+        .i_pop           (wrap_pop[i]),
+        .i_pop_send      (wrap_pop_send[i]),
+        .o_rec           (wrap_rec[i]),
+        .i_cnt_req       (wrap_cnt_req[i]),
+        .o_cnt           (wrap_cnt[i]),
         .i_repair_update (repair_update[i]),
         .i_repair_word   (repair_segment[i]),
         .o_mem_ce        (o_mem_ce[i]),
@@ -450,6 +480,12 @@ module cmb_top
 
   // FAIL CAPTURE
   if (HAS_DIAG) begin : g_diag
+    logic        [NUM_INST-1:0]      pop;
+    logic        [NUM_INST-1:0]      pop_send;
+    logic        [NUM_INST-1:0][1:0] pop_pair;
+    logic        [NUM_INST-1:0][1:0] wrap_pop_pair;
+    fail_entry_t                     rec;
+
     cmb_collector u_collector (
         .i_clk       (i_clk),
         .i_rst_n     (core_rst_n),
@@ -458,25 +494,56 @@ module cmb_top
         .i_resume    (seq_resume),
         .i_mode      (mode),
         .i_fail_vec  (fail_vec),
-        .i_cmp_tag   (cmp_tag[0]),
-        .i_cmp_bg    (cmp_bg[0]),
-        .o_fifo_pop  (fifo_pop),
-        .i_fifo_entry(fifo_entry),
+        .i_root_slot (root_slot),
+        .o_pop       (pop),
+        .o_pop_send  (pop_send),
+        .i_rec       (rec),
         .o_hold      (capture_hold),
         .o_idle      (capture_idle),
         .o_stopped   (stopped),
         .i_reg_req   (reg_req),
         .o_reg_rsp   (diag_rsp)
     );
+
+    // Pop and send of one wrapper travel together down the record fan-out
+    for (genvar i = 0; i < NUM_INST; i++) begin : g_pair
+      assign pop_pair[i]      = {pop_send[i], pop[i]};
+      assign wrap_pop[i]      = wrap_pop_pair[i][0];
+      assign wrap_pop_send[i] = wrap_pop_pair[i][1];
+    end
+
+    cmb_fanout_tree #(
+        .WIDTH    (2),
+        .N        (NUM_INST),
+        .BROADCAST(1'b0),
+        .LEVELS   (FABRIC_LAT)
+    ) u_pop_fanout (
+        .i_clk  (i_clk),
+        .i_rst_n(core_rst_n),
+        .i_data (pop_pair),
+        .o_data (wrap_pop_pair)
+    );
+
+    cmb_or_tree #(
+        .WIDTH ($bits(fail_entry_t)),
+        .N     (NUM_INST),
+        .LEVELS(FABRIC_LAT)
+    ) u_rec_return (
+        .i_clk  (i_clk),
+        .i_rst_n(core_rst_n),
+        .i_data (wrap_rec),
+        .o_data (rec)
+    );
   end else begin : g_no_diag
-    assign fifo_pop     = '0;
-    assign capture_hold = 1'b0;
-    assign capture_idle = 1'b1;
-    assign stopped      = 1'b0;
-    assign diag_rsp     = REG_RSP_NONE;
+    assign wrap_pop      = '0;
+    assign wrap_pop_send = '0;
+    assign capture_hold  = 1'b0;
+    assign capture_idle  = 1'b1;
+    assign stopped       = 1'b0;
+    assign diag_rsp      = REG_RSP_NONE;
 
     logic unused_diag;
-    assign unused_diag = ^{seq_resume, fifo_entry};
+    assign unused_diag = ^{seq_resume, wrap_rec};
   end
 
   // REPAIR
@@ -774,6 +841,16 @@ module cmb_top
   a_retest_start_free :
   assert property (@(posedge i_clk) disable iff (!core_rst_n) pass_start && retest_pass |-> !hold)
   else $error("retest pass start held, its clear slot would be lost under an ABORT");
+
+  if (HAS_DIAG) begin : g_pop_check
+    a_one_send :
+    assert property (@(posedge i_clk) disable iff (!core_rst_n) $onehot0(g_diag.pop_send))
+    else $error("more than one record requested in one cycle");
+
+    a_send_with_pop :
+    assert property (@(posedge i_clk) disable iff (!core_rst_n) (g_diag.pop_send & ~g_diag.pop) == '0)
+    else $error("record requested without a pop");
+  end
 
   a_update_every_instance :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)

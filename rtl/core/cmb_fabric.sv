@@ -17,6 +17,7 @@ module cmb_fabric
     // Return
     input  logic [NUM_INST-1:0] i_fail_flag,
     input  logic [NUM_INST-1:0] i_hold_req,
+    input  logic                i_capture_hold,
     output logic [NUM_INST-1:0] o_fail_vec,
     output logic                o_hold
 );
@@ -82,6 +83,9 @@ module cmb_fabric
   assign o_member = g_level[FABRIC_LAT].member_r;
 
   // RETURN TREES
+  // The hold requests leave registers in the wrappers. The collector's hold
+  // leaves a register next to the root, so it joins the tree at the root
+  // register and skips the leaf level.
   logic [  NUM_INST-1:0] fail_leaf_r;
   logic [  NUM_INST-1:0] fail_root_r;
   logic [HOLD_NODES-1:0] hold_leaf_r;
@@ -105,7 +109,7 @@ module cmb_fabric
       fail_leaf_r <= i_fail_flag;
       fail_root_r <= fail_leaf_r;
       hold_leaf_r <= hold_leaf_nxt;
-      hold_root_r <= |hold_leaf_r;
+      hold_root_r <= (|hold_leaf_r) | i_capture_hold;
     end
   end
 
@@ -151,9 +155,11 @@ module cmb_fabric
 
   a_hold_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&live_q[RETURN_LAT-1:0]) |-> (o_hold == $past(
+    (&live_q[RETURN_LAT-1:0]) |-> (o_hold == ($past(
       |i_hold_req, RETURN_LAT
-  )));
+  ) || $past(
+      i_capture_hold
+  ))));
 `endif
 
 endmodule

@@ -13,17 +13,17 @@ module cmb_collector
     input logic      i_resume,      // accepted RESUME
     input mode_reg_t i_mode,
 
-    // fail vectors from the return tree, and the tag of their slot from wrapper 0
-    input logic [NUM_INST-1:0] i_fail_vec,
-    input tag_t                i_cmp_tag,
-    input bg_t                 i_cmp_bg,
+    // root slot and the fail vectors of the return tree
+    input slot_t                i_root_slot,
+    input logic  [NUM_INST-1:0] i_fail_vec,
 
-    // wrapper fail FIFOs
-    output logic        [NUM_INST-1:0] o_fifo_pop,
-    input  fail_entry_t [NUM_INST-1:0] i_fifo_entry,
+    // wrapper fail FIFOs, through the pop fan-out and the record OR tree
+    output logic        [NUM_INST-1:0] o_pop,
+    output logic        [NUM_INST-1:0] o_pop_send,
+    input  fail_entry_t                i_rec,
 
     // flow control and status
-    output logic o_hold,    // straight to the sequencer's hold, no return tree
+    output logic o_hold,    // into the fabric's root hold register
     output logic o_idle,    // nothing pending anywhere in fail capture
     output logic o_stopped, // STATUS.stopped
 
@@ -33,11 +33,14 @@ module cmb_collector
 );
 
   localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST);
-  localparam int unsigned HOLD_WINDOW = RETURN_LAT + 1 + FABRIC_LAT + WRAP_FLAG_LAT;
-  localparam int unsigned HOLD_LEVEL = FAIL_FIFO_DEPTH - HOLD_WINDOW;
-  localparam int unsigned DRAIN = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT + 1;
+  localparam int unsigned ARRIVE_LAT = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT;  // root slot to vector
+  localparam int unsigned RECORD_LAT = record_lat(NUM_INST);
+  localparam int unsigned VEC_DEPTH = fail_fifo_depth(NUM_INST);
+  localparam int unsigned HOLD_WINDOW = hold_window(NUM_INST);
+  localparam int unsigned HOLD_LEVEL = VEC_DEPTH - HOLD_WINDOW;
+  localparam int unsigned DRAIN = ARRIVE_LAT + 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
-  localparam int unsigned VEC_CNT_W = $clog2(FAIL_FIFO_DEPTH + 1);
+  localparam int unsigned VEC_CNT_W = $clog2(VEC_DEPTH + 1);
   localparam int unsigned LOG_CNT_W = $clog2(LOG_RECORDS + 1);
   localparam int unsigned HITS_W = $clog2(NUM_INST + 1);
   localparam int unsigned OVERFLOW_W = 16;
@@ -48,6 +51,11 @@ module cmb_collector
   localparam logic [REG_ADDR_W-1:0] REG_LOG_OVERFLOW = REG_LOG_BASE + 10'd1;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_TOTAL = REG_LOG_BASE + 10'd2;
   localparam int unsigned LOG_SPAN_W = REC_IDX_W + WORD_IDX_W;
+
+  typedef struct packed {
+    tag_t tag;
+    bg_t  bg;
+  } slot_info_t;
 
   typedef struct packed {
     logic [NUM_INST-1:0] vec;
@@ -72,16 +80,21 @@ module cmb_collector
   endfunction
 
   // SLOT TAG DELAY
-  // The tag leaves wrapper 0 with its fail flags and waits out the return tree.
-  tag_t tag_pipe_r[RETURN_LAT];
-  bg_t  bg_pipe_r [RETURN_LAT];
+  // Tag and background of every root slot wait here until its fail vector
+  // returns. They have no reset, only the stage that meets a vector is read.
+  slot_info_t                  info_r                                         [ARRIVE_LAT];
+  logic       [ARRIVE_LAT-1:0] compare_r;  // read and compare slots in flight
 
   always_ff @(posedge i_clk) begin
-    tag_pipe_r[0] <= i_cmp_tag;
-    bg_pipe_r[0]  <= i_cmp_bg;
-    for (int unsigned i = 1; i < RETURN_LAT; i++) begin
-      tag_pipe_r[i] <= tag_pipe_r[i-1];
-      bg_pipe_r[i]  <= bg_pipe_r[i-1];
+    info_r[0] <= '{tag: i_root_slot.tag, bg: i_root_slot.bg};
+    for (int unsigned i = 1; i < ARRIVE_LAT; i++) info_r[i] <= info_r[i-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compare_r <= '0;
+    end else begin
+      compare_r <= {compare_r[ARRIVE_LAT-2:0], (i_root_slot.kind == OP_READ)};
     end
   end
 
@@ -92,18 +105,30 @@ module cmb_collector
   logic [LOG_CNT_W-1:0] stop_at_r;
   logic                 abort_r;
   logic                 aborting;
+  logic                 stop_en_nxt;
+  logic [LOG_CNT_W-1:0] stop_at_nxt;
+  logic                 abort_nxt;
+
+  always_comb begin
+    stop_en_nxt = stop_en_r;
+    stop_at_nxt = stop_at_r;
+    abort_nxt   = abort_r | i_abort;
+    if (i_pass_start) begin
+      stop_en_nxt = i_mode.stop_en;
+      stop_at_nxt = LOG_CNT_W'(i_mode.stop_n) + 1'b1;
+      abort_nxt   = i_abort;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_en_r <= 1'b0;
       stop_at_r <= '0;
       abort_r   <= 1'b0;
-    end else if (i_pass_start) begin
-      stop_en_r <= i_mode.stop_en;
-      stop_at_r <= LOG_CNT_W'(i_mode.stop_n) + 1'b1;
-      abort_r   <= i_abort;
-    end else if (i_abort) begin
-      abort_r <= 1'b1;
+    end else begin
+      stop_en_r <= stop_en_nxt;
+      stop_at_r <= stop_at_nxt;
+      abort_r   <= abort_nxt;
     end
   end
 
@@ -118,13 +143,12 @@ module cmb_collector
   logic                       vec_empty;
   logic                       vec_full;
   logic       [VEC_CNT_W-1:0] vec_count;
-  logic                       vec_hold;
 
-  assign vec_in = '{vec: i_fail_vec, tag: tag_pipe_r[RETURN_LAT-1], bg: bg_pipe_r[RETURN_LAT-1]};
+  assign vec_in = '{vec: i_fail_vec, tag: info_r[ARRIVE_LAT-1].tag, bg: info_r[ARRIVE_LAT-1].bg};
   assign vec_arrives = (i_fail_vec != '0);
 
   cmb_fifo #(
-      .DEPTH(FAIL_FIFO_DEPTH),
+      .DEPTH(VEC_DEPTH),
       .WIDTH($bits(vec_entry_t))
   ) u_vec_fifo (
       .i_clk  (i_clk),
@@ -138,18 +162,16 @@ module cmb_collector
       .o_count(vec_count)
   );
 
-  assign vec_hold = (32'(vec_count) >= HOLD_LEVEL);
-
   // DECISION
   // One decision per cycle on the oldest pending vector. With the vector FIFO
   // empty that is the arriving vector, which is pushed only if bits of it are
-  // left. The wrapper entries are then popped three cycles after their push,
-  // which keeps a wrapper failing on every read below its hold level. Bits
-  // already requested are masked, so a vector leaves only with its last bit.
+  // left. Bits already requested are masked, so a vector leaves only with its
+  // last bit.
   vec_entry_t                 cur;
   logic                       cur_valid;
   logic       [ NUM_INST-1:0] taken_r;
   logic       [LOG_CNT_W-1:0] requested_r;  // records requested since START or RESUME
+  logic       [LOG_CNT_W-1:0] requested_nxt;
   logic       [ NUM_INST-1:0] remaining;
   logic       [ NUM_INST-1:0] lowest;
   logic                       last_bit;
@@ -186,57 +208,40 @@ module cmb_collector
     end
   end
 
-  // RECORD READ
-  // The pop reaches the wrapper FIFOs one cycle after the decision, and the
-  // head entry of the chosen wrapper is registered for the log write.
-  logic        [NUM_INST-1:0] pop_r;
-  logic                       read_r;
-  logic        [  HITS_W-1:0] counted_r;
-  logic        [  INST_W-1:0] read_inst_r;
-  tag_t                       read_tag_r;
-  bg_t                        read_bg_r;
-  fail_entry_t                entry;
-  logic                       rec_valid_r;
-  fail_rec_t                  rec_r;
+  // POP AND RECORD RETURN
+  // A pop reaches its wrapper FABRIC_LAT cycles after o_pop, and the record of
+  // a pop with send reaches i_rec RECORD_LAT cycles after it. Both stay in
+  // flight here so that stopped and idle wait for them.
+  logic [  NUM_INST-1:0] pop_r;
+  logic [  NUM_INST-1:0] send_r;
+  logic [FABRIC_LAT-1:0] pop_flight_r;
+  logic [RECORD_LAT-1:0] rec_flight_r;
+  logic [    HITS_W-1:0] counted_r;
+  logic                  rec_arrives;
+  logic                  read_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pop_r       <= '0;
-      read_r      <= 1'b0;
-      counted_r   <= '0;
-      rec_valid_r <= 1'b0;
+      pop_r        <= '0;
+      send_r       <= '0;
+      pop_flight_r <= '0;
+      rec_flight_r <= '0;
+      counted_r    <= '0;
     end else begin
-      pop_r       <= pop_nxt;
-      read_r      <= take_one;
-      counted_r   <= (take_all && !aborting) ? ones(remaining) : '0;
-      rec_valid_r <= read_r;
+      pop_r           <= pop_nxt;
+      send_r          <= take_one ? lowest : '0;
+      pop_flight_r[0] <= (pop_r != '0);
+      rec_flight_r[0] <= (send_r != '0);
+      for (int unsigned i = 1; i < FABRIC_LAT; i++) pop_flight_r[i] <= pop_flight_r[i-1];
+      for (int unsigned i = 1; i < RECORD_LAT; i++) rec_flight_r[i] <= rec_flight_r[i-1];
+      counted_r <= (take_all && !aborting) ? ones(remaining) : '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    read_inst_r <= onehot_index(lowest);
-    read_tag_r  <= cur.tag;
-    read_bg_r   <= cur.bg;
-  end
-
-  always_comb begin
-    entry = '0;
-    for (int unsigned i = 0; i < NUM_INST; i++) begin
-      if (pop_r[i]) entry = entry | i_fifo_entry[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rec_r <= '{
-        inst: read_inst_r,
-        addr: entry.addr,
-        tag: read_tag_r,
-        bg: read_bg_r,
-        bits: entry.bits
-    };
-  end
-
-  assign o_fifo_pop = pop_r;
+  assign o_pop       = pop_r;
+  assign o_pop_send  = send_r;
+  assign rec_arrives = rec_flight_r[RECORD_LAT-1];
+  assign read_idle   = (pop_r == '0) && (pop_flight_r == '0) && (rec_flight_r == '0);
 
   // COUNTERS
   // A CTRL write carries one command, and stopped falls as an ABORT arrives,
@@ -250,9 +255,10 @@ module cmb_collector
   logic [REG_DATA_W-1:0] total_r;
   logic [ LOG_CNT_W-1:0] log_count;
 
-  assign resume_ok    = i_resume && stopped_r && !aborting;
-  assign log_clear    = i_pass_start || resume_ok;
-  assign overflow_sum = {1'b0, overflow_r} + (OVERFLOW_W + 1)'(counted_r);
+  assign resume_ok     = i_resume && stopped_r && !aborting;
+  assign log_clear     = i_pass_start || resume_ok;
+  assign overflow_sum  = {1'b0, overflow_r} + (OVERFLOW_W + 1)'(counted_r);
+  assign requested_nxt = log_clear ? '0 : (requested_r + LOG_CNT_W'(take_one));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -260,11 +266,7 @@ module cmb_collector
       overflow_r  <= '0;
       total_r     <= '0;
     end else begin
-      if (log_clear) begin
-        requested_r <= '0;
-      end else if (take_one) begin
-        requested_r <= requested_r + 1'b1;
-      end
+      requested_r <= requested_nxt;
 
       if (i_pass_start) begin
         overflow_r <= '0;
@@ -276,19 +278,38 @@ module cmb_collector
 
       if (i_pass_start) begin
         total_r <= '0;
-      end else if (rec_valid_r && total_r != '1) begin
+      end else if (rec_arrives && total_r != '1) begin
         total_r <= total_r + 1'b1;
       end
     end
   end
 
+  // HOLD
+  // The hold register is loaded from the next cycle's state, the vector count
+  // taken with the arriving vector and before the pop, so the register costs
+  // no window. The vector FIFO then has the same window as a wrapper FIFO.
+  logic hold_r;
+  logic hold_nxt;
+  logic vec_hold;
+
+  assign vec_hold = (32'(vec_count) + 32'(vec_arrives)) >= HOLD_LEVEL;
+  assign hold_nxt = (stop_en_nxt && !abort_nxt && (requested_nxt == stop_at_nxt)) || vec_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= hold_nxt;
+    end
+  end
+
+  assign o_hold = hold_r;
+
   // STOP STATUS
   // Stopped waits for the last slot issued before the stop hold to return and
-  // for the record reads to land, so RESUME can never clear a record in flight.
+  // for every pop and record to land, so RESUME can never clear a record in
+  // flight.
   logic [DRAIN_W-1:0] stop_wait_r;
-  logic               read_idle;
-
-  assign read_idle = (pop_r == '0) && !rec_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,74 +330,114 @@ module cmb_collector
     end
   end
 
-  // A RESUME or ABORT in flight already counts as leaving the stop, so a
-  // RESUME served right behind it is refused.
-  assign o_stopped = stopped_r && !i_resume && !aborting;
-  assign o_hold    = stop_hold || vec_hold;
-  assign o_idle    = vec_empty && read_idle && (counted_r == '0) && (i_fail_vec == '0);
+  assign o_stopped = stopped_r;
+
+  // IDLE
+  // The register is loaded from the next cycle's state. A read slot whose
+  // vector arrives in that cycle counts as pending whether it fails or not.
+  localparam logic [FABRIC_LAT-1:0] POP_EARLY = FABRIC_LAT'((1 << (FABRIC_LAT - 1)) - 1);
+  localparam logic [RECORD_LAT-1:0] REC_EARLY = RECORD_LAT'((1 << (RECORD_LAT - 1)) - 1);
+
+  logic idle_r;
+  logic idle_nxt;
+
+  assign idle_nxt = vec_empty && !vec_arrives && (pop_r == '0)
+                 && ((pop_flight_r & POP_EARLY) == '0) && ((rec_flight_r & REC_EARLY) == '0)
+                 && !compare_r[ARRIVE_LAT-2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= idle_nxt;
+    end
+  end
+
+  assign o_idle = idle_r;
 
   // LOG
-  logic [REG_DATA_W-1:0] log_word;
+  logic     [REG_DATA_W-1:0] log_word;
+  reg_req_t                  req_r;
 
   cmb_fail_log u_log (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (log_clear),
-      .i_write    (rec_valid_r),
-      .i_record   (rec_r),
-      .o_count    (log_count),
-      .i_rd_record(i_reg_req.addr[LOG_SPAN_W-1:WORD_IDX_W]),
-      .i_rd_word  (i_reg_req.addr[WORD_IDX_W-1:0]),
-      .o_rd_data  (log_word)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (log_clear),
+      .i_request    (take_one),
+      .i_request_idx(requested_r[REC_IDX_W-1:0]),
+      .i_inst       (onehot_index(lowest)),
+      .i_tag        (cur.tag),
+      .i_bg         (cur.bg),
+      .i_write      (rec_arrives),
+      .i_entry      (i_rec),
+      .o_count      (log_count),
+      .i_rd_record  (req_r.addr[LOG_SPAN_W-1:WORD_IDX_W]),
+      .i_rd_word    (req_r.addr[WORD_IDX_W-1:0]),
+      .o_rd_data    (log_word)
   );
 
   // REGISTERS
-  // Read-only block: a write that hits is refused. An accepted RESUME reaches
-  // the collector one cycle after its write was served, so the records and
-  // LOG_COUNT already read 0 in that cycle, before the clear lands.
-  logic hit_records;
-  logic hit_count;
-  logic hit_overflow;
-  logic hit_total;
-  logic hit;
-  logic log_released;
+  // Read-only block: a write that hits is refused. A read returns the state of
+  // the cycle in which the access is performed.
+  logic     hit_records;
+  logic     hit_count;
+  logic     hit_overflow;
+  logic     hit_total;
+  reg_rsp_t rsp_nxt;
+  reg_rsp_t rsp_r;
 
-  assign hit_records  = (i_reg_req.addr[REG_ADDR_W-1:LOG_SPAN_W]
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= '0;
+    end else begin
+      req_r <= i_reg_req;
+    end
+  end
+
+  assign hit_records  = (req_r.addr[REG_ADDR_W-1:LOG_SPAN_W]
                          == REG_LOG_RECORDS[REG_ADDR_W-1:LOG_SPAN_W]);
-  assign hit_count = (i_reg_req.addr == REG_LOG_COUNT);
-  assign hit_overflow = (i_reg_req.addr == REG_LOG_OVERFLOW);
-  assign hit_total = (i_reg_req.addr == REG_LOG_TOTAL);
-  assign hit = i_reg_req.valid && (hit_records || hit_count || hit_overflow || hit_total);
-  assign log_released = resume_ok;
+  assign hit_count = (req_r.addr == REG_LOG_COUNT);
+  assign hit_overflow = (req_r.addr == REG_LOG_OVERFLOW);
+  assign hit_total = (req_r.addr == REG_LOG_TOTAL);
 
   always_comb begin
-    o_reg_rsp = REG_RSP_NONE;
-    if (hit) begin
-      o_reg_rsp.hit = 1'b1;
-      o_reg_rsp.err = i_reg_req.write;
+    rsp_nxt = REG_RSP_NONE;
+    if (req_r.valid && (hit_records || hit_count || hit_overflow || hit_total)) begin
+      rsp_nxt.hit = 1'b1;
+      rsp_nxt.err = req_r.write;
       if (hit_records) begin
-        o_reg_rsp.rdata = log_released ? '0 : log_word;
+        rsp_nxt.rdata = log_word;
       end else if (hit_count) begin
-        o_reg_rsp.rdata = log_released ? '0 : REG_DATA_W'(log_count);
+        rsp_nxt.rdata = REG_DATA_W'(log_count);
       end else if (hit_overflow) begin
-        o_reg_rsp.rdata = REG_DATA_W'(overflow_r);
+        rsp_nxt.rdata = REG_DATA_W'(overflow_r);
       end else begin
-        o_reg_rsp.rdata = total_r;
+        rsp_nxt.rdata = total_r;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= REG_RSP_NONE;
+    end else begin
+      rsp_r <= rsp_nxt;
+    end
+  end
+
+  assign o_reg_rsp = rsp_r;
+
   logic unused;
-  assign unused = ^{i_reg_req.wdata, i_mode};
+  assign unused = ^{req_r.wdata, i_mode, i_root_slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (FAIL_FIFO_DEPTH >= HOLD_WINDOW + 1)
+    assert (VEC_DEPTH >= HOLD_WINDOW + 1)
     else
       $error(
           "cmb_collector: %0d vector entries do not cover the hold window of %0d",
-          FAIL_FIFO_DEPTH,
+          VEC_DEPTH,
           HOLD_WINDOW
       );
     assert (REG_LOG_RECORDS[LOG_SPAN_W-1:0] == '0)
@@ -399,9 +460,14 @@ module cmb_collector
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vec_empty |-> (remaining != '0))
   else $error("cmb_collector: head vector without a pending fail");
 
-  a_one_record_per_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> $onehot(pop_r))
-  else $error("cmb_collector: record read pops other than one wrapper FIFO");
+  a_one_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_r))
+  else $error("cmb_collector: more than one record sent in a cycle");
+
+  a_send_pops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_r & ~pop_r) == '0 && (send_r == '0 || send_r == pop_r))
+  else $error("cmb_collector: record sent without its pop, or with other pops");
 
   a_pop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_nxt & taken_r) == '0)
@@ -419,6 +485,10 @@ module cmb_collector
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_en_r |-> (overflow_r == '0))
   else $error("cmb_collector: overflow counted in stop mode");
 
+  a_stop_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_hold |-> hold_r)
+  else $error("cmb_collector: stop hold not asserted at the fabric");
+
   a_stopped_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stopped_r && !i_abort) |-> (stop_hold && read_idle))
@@ -428,10 +498,6 @@ module cmb_collector
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resume |-> stopped_r)
   else $error("cmb_collector: RESUME reached the collector while not stopped");
 
-  a_resume_empties_log :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_released |=> (log_count == '0))
-  else $error("cmb_collector: log holds records in the cycle after RESUME");
-
   a_resume_nothing_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_ok |-> (log_count == requested_r))
   else $error("cmb_collector: RESUME clears a record still on its way to the log");
@@ -439,6 +505,11 @@ module cmb_collector
   a_start_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_start |-> (vec_empty && read_idle))
   else $error("cmb_collector: pass starts with fails of the last one pending");
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    idle_r |-> (vec_empty && !vec_arrives && read_idle && counted_r == '0))
+  else $error("cmb_collector: idle with fails pending");
 
   // Both counters never fall until the next pass start, so they stay at all ones
   a_log_overflow_saturates :

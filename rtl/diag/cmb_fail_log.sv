@@ -9,11 +9,18 @@ module cmb_fail_log
     input logic i_clk,
     input logic i_rst_n,
 
-    // records in log order
-    input  logic                    i_clear,
-    input  logic                    i_write,
-    input  fail_rec_t               i_record,
-    output logic      [COUNT_W-1:0] o_count,
+    // record requested: instance, tag and background of its slot
+    input logic                 i_clear,
+    input logic                 i_request,
+    input logic [REC_IDX_W-1:0] i_request_idx,
+    input logic [   INST_W-1:0] i_inst,
+    input tag_t                 i_tag,
+    input bg_t                  i_bg,
+
+    // record data back from the wrapper, in request order
+    input  logic                      i_write,
+    input  fail_entry_t               i_entry,
+    output logic        [COUNT_W-1:0] o_count,
 
     // register read, combinational
     input  logic [ REC_IDX_W-1:0] i_rd_record,
@@ -23,6 +30,9 @@ module cmb_fail_log
 
   // STORAGE
   // Record data has no reset, a record reads only while its valid bit is set.
+  // The slot fields are written when the record is requested and the wrapper
+  // fields when they arrive, both at the same index because records return in
+  // request order.
   fail_rec_t                   record_r  [LOG_RECORDS];
   logic      [LOG_RECORDS-1:0] valid_r;
   logic      [    COUNT_W-1:0] count_r;
@@ -31,8 +41,14 @@ module cmb_fail_log
   assign write_idx = count_r[REC_IDX_W-1:0];
 
   always_ff @(posedge i_clk) begin
+    if (i_request) begin
+      record_r[i_request_idx].inst <= i_inst;
+      record_r[i_request_idx].tag  <= i_tag;
+      record_r[i_request_idx].bg   <= i_bg;
+    end
     if (i_write) begin
-      record_r[write_idx] <= i_record;
+      record_r[write_idx].addr <= i_entry.addr;
+      record_r[write_idx].bits <= i_entry.bits;
     end
   end
 
@@ -97,8 +113,13 @@ module cmb_fail_log
   else $error("cmb_fail_log: record written past the end of the log");
 
   a_no_write_on_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_clear))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((i_write || i_request) && i_clear))
   else $error("cmb_fail_log: record written while the log clears");
+
+  a_request_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_request |-> (32'(i_request_idx) >= 32'(count_r)) && !valid_r[i_request_idx])
+  else $error("cmb_fail_log: request overwrites a record already written");
 
   a_valid_follows_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -524,9 +524,6 @@ package cmb_pkg;
   endfunction
 
   // FAIL CAPTURE
-  // Depth of the fail FIFOs before the registered return trees, kept only until
-  // every user takes fail_fifo_depth().
-  localparam int unsigned FAIL_FIFO_DEPTH = 16;
   localparam int unsigned LOG_RECORDS = 16;
   localparam int unsigned LOG_WORDS = 8;
 

@@ -17,6 +17,7 @@ module cmb_wrap_cmp
 
     input logic [DATA_W_MAX-1:0] i_rdata,
     input logic [DATA_W_MAX-1:0] i_cmp_mask,
+    input logic                  i_count_clear, // START accepted
 
     output logic                       o_fail_flag,
     output logic                       o_cmp_valid,
@@ -144,12 +145,13 @@ module cmb_wrap_cmp
   assign o_cmp_bg    = c2_bg_r;
 
   // FAIL COUNTER
-  // A clear slot restarts the count and still counts its own fail.
+  // A clear slot or a count clear restarts the count and still counts the fail
+  // of its cycle.
   logic [FAIL_CNT_W-1:0] count_r;
   logic [FAIL_CNT_W-1:0] count_nxt;
 
   always_comb begin
-    if (c2_clear_r) begin
+    if (c2_clear_r || i_count_clear) begin
       count_nxt = FAIL_CNT_W'(c2_flag_r);
     end else if (c2_flag_r && (count_r != '1)) begin
       count_nxt = count_r + 1'b1;
@@ -176,11 +178,11 @@ module cmb_wrap_cmp
 
   a_count_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (count_r == '1 && !c2_clear_r) |=> (count_r == '1))
+    (count_r == '1 && !c2_clear_r && !i_count_clear) |=> (count_r == '1))
   else $error("cmb_wrap_cmp: fail counter wrapped");
 
   a_count_steps_by_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!c2_clear_r && !c2_flag_r) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!c2_clear_r && !i_count_clear && !c2_flag_r) |=> $stable(
       count_r
   ))
   else $error("cmb_wrap_cmp: fail counter moved without a fail");

@@ -14,7 +14,8 @@ module cmb_wrap_fifo
 
     // collector side
     input  logic        i_pop,
-    output fail_entry_t o_entry,
+    input  logic        i_pop_send,  // with i_pop, the head entry becomes a record
+    output fail_entry_t o_rec,
     output logic        o_hold_req
 );
 
@@ -27,14 +28,19 @@ module cmb_wrap_fifo
   localparam int unsigned AW = BANK_W + ROW_W + COL_W;
   localparam int unsigned ENTRY_W = AW + WIDTH;
 
-  // The hold reaches the root through the return tree, so every slot between
-  // the root register and this FIFO can still push after it is raised. An
-  // entry popped in the same cycle counts as free, which is safe because the
-  // pop is registered at the collector and always takes an entry.
-  localparam int unsigned FABRIC_LAT = fabric_levels(cmb_cfg_pkg::NUM_INST);
-  localparam int unsigned HOLD_WINDOW = RETURN_LAT + 1 + FABRIC_LAT + WRAP_FLAG_LAT;
-  localparam int unsigned HOLD_LEVEL = FAIL_FIFO_DEPTH - HOLD_WINDOW;
-  localparam int unsigned CNT_W = $clog2(FAIL_FIFO_DEPTH + 1);
+  // DEPTH AND HOLD LEVEL
+  // The hold register is set from the count that includes this cycle's push
+  // and pop, so at most W - 1 more pushes arrive once it is set. Holding from
+  // HOLD_LEVEL = DEPTH - W + 1 entries on fills the FIFO exactly. A wrapper
+  // that fails on every read is popped P cycles after each push and keeps P
+  // entries, one below the level, so it is never held. A hold from the
+  // registered count would need one entry more.
+  localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
+  localparam int unsigned DEPTH = fail_fifo_depth(NUM_INST);
+  localparam int unsigned WINDOW = hold_window(NUM_INST);
+  localparam int unsigned POP_LAT = push_pop_lat(NUM_INST);
+  localparam int unsigned HOLD_LEVEL = DEPTH - WINDOW + 1;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
   // ENTRY PACKING
   // Only the instance's own address bits and data width are stored.
@@ -64,9 +70,10 @@ module cmb_wrap_fifo
   logic               empty;
   logic               full;
   logic [  CNT_W-1:0] count;
+  logic [  CNT_W-1:0] count_nxt;
 
   cmb_fifo #(
-      .DEPTH(FAIL_FIFO_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
   ) u_fifo (
       .i_clk  (i_clk),
@@ -80,23 +87,39 @@ module cmb_wrap_fifo
       .o_count(count)
   );
 
-  logic [CNT_W-1:0] level;
+  assign count_nxt = count + CNT_W'(i_push) - CNT_W'(i_pop);
 
-  assign level      = count - CNT_W'(i_pop);
-  assign o_entry    = unpack(head);
-  assign o_hold_req = (32'(level) >= HOLD_LEVEL);
+  // RECORD AND HOLD REGISTERS
+  fail_entry_t rec_r;
+  logic        hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_r  <= '0;
+      hold_r <= 1'b0;
+    end else begin
+      rec_r  <= (i_pop && i_pop_send) ? unpack(head) : '0;
+      hold_r <= (32'(count_nxt) >= HOLD_LEVEL);
+    end
+  end
+
+  assign o_rec      = rec_r;
+  assign o_hold_req = hold_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (FAIL_FIFO_DEPTH >= HOLD_WINDOW + 1)
+    assert (HOLD_LEVEL > POP_LAT && HOLD_LEVEL <= DEPTH)
     else
       $error(
-          "cmb_wrap_fifo %0d: %0d entries do not cover the hold window of %0d",
+          "cmb_wrap_fifo %0d: hold level %0d outside %0d to %0d",
           INST_IDX,
-          FAIL_FIFO_DEPTH,
-          HOLD_WINDOW
+          HOLD_LEVEL,
+          POP_LAT + 1,
+          DEPTH
       );
+    assert (DEPTH * ENTRY_W <= 4096)
+    else $error("cmb_wrap_fifo %0d: %0d storage bits", INST_IDX, DEPTH * ENTRY_W);
   end
 
   a_no_overflow :
@@ -114,6 +137,18 @@ module cmb_wrap_fifo
 '{addr: i_addr, bits: i_bits}
   ))
   else $error("cmb_wrap_fifo %0d: fail entry outside the instance shape", INST_IDX);
+
+  a_send_with_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_send |-> i_pop)
+  else $error("cmb_wrap_fifo %0d: send without a pop", INST_IDX);
+
+  a_record_only_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && i_pop_send) |=> (o_rec == '0))
+  else $error("cmb_wrap_fifo %0d: record driven without a send", INST_IDX);
+
+  a_hold_from_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_req == (32'(count) >= HOLD_LEVEL))
+  else $error("cmb_wrap_fifo %0d: hold request off the entry count", INST_IDX);
 
   a_entry_failing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (i_bits != '0))

@@ -19,7 +19,6 @@ module cmb_wrapper
     // results
     output logic                       o_fail_flag,
     output logic                       o_hold_req,
-    output logic      [FAIL_CNT_W-1:0] o_fail_count,
     output logic                       o_cmp_valid,
     output logic      [DATA_W_MAX-1:0] o_cmp_bits,
     output mem_addr_t                  o_cmp_addr,
@@ -27,8 +26,13 @@ module cmb_wrapper
     output bg_t                        o_cmp_bg,
 
     // fail FIFO, popped by the collector
-    input  logic        i_fifo_pop,
-    output fail_entry_t o_fifo_entry,
+    input  logic        i_pop,
+    input  logic        i_pop_send,
+    output fail_entry_t o_rec,
+
+    // FAIL_COUNT reads and clear
+    input  cnt_req_t                  i_cnt_req,
+    output logic     [FAIL_CNT_W-1:0] o_cnt,
 
     // applied repair, loaded from the repair segment
     input logic         i_repair_update,
@@ -251,27 +255,44 @@ module cmb_wrapper
   assign o_test_mode = test_mode_r;
 
   // COMPARE
+  logic [FAIL_CNT_W-1:0] fail_count;
+
   cmb_wrap_cmp #(
       .INST_IDX(INST_IDX)
   ) u_cmp (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cmp       (stim_cmp_r),
-      .i_clear     (stim_clear_r),
-      .i_addr      (stim_fields_r),
-      .i_bg        (stim_bg_r),
-      .i_pol       (stim_pol_r),
-      .i_tag       (stim_tag_r),
-      .i_rdata     (i_mem_rdata),
-      .i_cmp_mask  (byte_enable & WIDTH_MASK),
-      .o_fail_flag (o_fail_flag),
-      .o_cmp_valid (o_cmp_valid),
-      .o_cmp_bits  (o_cmp_bits),
-      .o_cmp_addr  (o_cmp_addr),
-      .o_cmp_tag   (o_cmp_tag),
-      .o_cmp_bg    (o_cmp_bg),
-      .o_fail_count(o_fail_count)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cmp        (stim_cmp_r),
+      .i_clear      (stim_clear_r),
+      .i_addr       (stim_fields_r),
+      .i_bg         (stim_bg_r),
+      .i_pol        (stim_pol_r),
+      .i_tag        (stim_tag_r),
+      .i_rdata      (i_mem_rdata),
+      .i_cmp_mask   (byte_enable & WIDTH_MASK),
+      .i_count_clear(i_cnt_req.clear),
+      .o_fail_flag  (o_fail_flag),
+      .o_cmp_valid  (o_cmp_valid),
+      .o_cmp_bits   (o_cmp_bits),
+      .o_cmp_addr   (o_cmp_addr),
+      .o_cmp_tag    (o_cmp_tag),
+      .o_cmp_bg     (o_cmp_bg),
+      .o_fail_count (fail_count)
   );
+
+  // COUNT READ
+  // Only the addressed wrapper answers, so the OR tree above needs no select.
+  logic [FAIL_CNT_W-1:0] cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= (i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX)) ? fail_count : '0;
+    end
+  end
+
+  assign o_cnt = cnt_r;
 
   // FAIL FIFO
   if (HAS_DIAG) begin : g_fifo
@@ -283,17 +304,18 @@ module cmb_wrapper
         .i_push    (o_fail_flag),
         .i_addr    (o_cmp_addr),
         .i_bits    (o_cmp_bits),
-        .i_pop     (i_fifo_pop),
-        .o_entry   (o_fifo_entry),
+        .i_pop     (i_pop),
+        .i_pop_send(i_pop_send),
+        .o_rec     (o_rec),
         .o_hold_req(o_hold_req)
     );
   end else begin : g_no_fifo
     // Nothing pops without the collector, so no entry is kept and no hold raised.
     logic unused_fifo;
 
-    assign unused_fifo  = i_fifo_pop;
-    assign o_hold_req   = 1'b0;
-    assign o_fifo_entry = '0;
+    assign unused_fifo = i_pop ^ i_pop_send;
+    assign o_hold_req  = 1'b0;
+    assign o_rec       = '0;
   end
 
   // APPLIED REPAIR
@@ -333,6 +355,11 @@ module cmb_wrapper
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stim_we_r |-> (((stim_wdata_r | stim_wmask_r) & ~WIDTH_MASK) == '0))
   else $error("cmb_wrapper %0d: write data above the instance width", INST_IDX);
+
+  a_count_only_addressed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX)) |=> (o_cnt == '0))
+  else $error("cmb_wrapper %0d: count answered without its read", INST_IDX);
 
   a_flag_with_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail_flag |-> o_cmp_valid)

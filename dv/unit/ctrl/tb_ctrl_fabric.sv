@@ -18,6 +18,7 @@ module tb_ctrl_fabric;
   logic  [N-1:0] mask_in = '0;
   logic  [N-1:0] fail_in = '0;
   logic  [N-1:0] hold_in = '0;
+  logic          capture_in = 1'b0;
   slot_t [N-1:0] slot_out;
   logic  [N-1:0] member_out;
   logic  [N-1:0] fail_vec;
@@ -31,9 +32,10 @@ module tb_ctrl_fabric;
       .o_slot     (slot_out),
       .o_member   (member_out),
       .i_fail_flag(fail_in),
-      .i_hold_req (hold_in),
-      .o_fail_vec (fail_vec),
-      .o_hold     (hold)
+      .i_hold_req    (hold_in),
+      .i_capture_hold(capture_in),
+      .o_fail_vec    (fail_vec),
+      .o_hold        (hold)
   );
 
   // CASE BOOKKEEPING
@@ -82,6 +84,7 @@ module tb_ctrl_fabric;
   logic  [N-1:0] mask_hist[$];
   logic  [N-1:0] fail_hist[$];
   logic  [N-1:0] hold_hist[$];
+  logic          capture_hist[$];
 
   // One cycle: check the outputs against the inputs LAT and RET cycles back,
   // then drive new inputs.
@@ -95,16 +98,20 @@ module tb_ctrl_fabric;
               "wrapper %0d member bit mismatch", i));
       end
       check(fail_vec == fail_hist[fail_hist.size()-RET], "fail vector mismatch");
-      check(hold == (hold_hist[hold_hist.size()-RET] != 0), "hold mismatch");
+      // The collector's hold enters the root register directly
+      check(hold == ((hold_hist[hold_hist.size()-RET] != 0) || capture_hist[capture_hist.size()-1]),
+            "hold mismatch");
     end
     slot_in = random_slot();
     if (next_word() % 100 < mask_change_rate) mask_in = N'({next_word(), next_word()});
     fail_in = N'({next_word(), next_word()});
     hold_in = (next_word() % 4 == 0) ? N'(1) << (next_word() % N) : '0;
+    capture_in = (next_word() % 8 == 0);
     slot_hist.push_back(slot_in);
     mask_hist.push_back(mask_in);
     fail_hist.push_back(fail_in);
     hold_hist.push_back(hold_in);
+    capture_hist.push_back(capture_in);
   endtask
 
   initial begin
@@ -139,12 +146,14 @@ module tb_ctrl_fabric;
     mask_hist.delete();
     fail_hist.delete();
     hold_hist.delete();
+    capture_hist.delete();
     for (int c = 0; c < ((LAT > RET) ? LAT : RET); c++) step(1'b0, 100);
     for (int c = 0; c < 200; c++) step(1'b1, 100);
     end_case();
 
     begin_case("single hold request from every wrapper");
     hold_in = '0;
+    capture_in = 1'b0;
     repeat (3) @(negedge clk);
     for (int i = 0; i < N; i++) begin
       @(negedge clk);
@@ -161,6 +170,22 @@ module tb_ctrl_fabric;
       #1;
       check(!hold, $sformatf("hold from wrapper %0d lasts one cycle", i));
     end
+    end_case();
+
+    begin_case("collector hold reaches the root in one cycle");
+    hold_in = '0;
+    capture_in = 1'b0;
+    repeat (3) @(negedge clk);
+    capture_in = 1'b1;
+    #1;
+    check(!hold, "collector hold early");
+    @(negedge clk);
+    capture_in = 1'b0;
+    #1;
+    check(hold, "collector hold after one cycle");
+    @(negedge clk);
+    #1;
+    check(!hold, "collector hold lasts one cycle");
     end_case();
 
     $display("%0d passed, %0d failed", n_pass, n_fail);

@@ -39,11 +39,16 @@ module cmb_wrap_tb;
 
   // Fail FIFO flow control. A hold seen in cycle c stops the slots at the
   // wrapper input from cycle c + ISSUE_LAT (return tree, root register,
-  // fabric), and every slot already past that point can still push.
+  // fabric), and every slot already past that point can still push. The hold
+  // request follows the entry count, one cycle late, and the collector's pops
+  // arrive POP_LAT cycles after their push at the earliest.
   localparam bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG;
-  localparam int ISSUE_LAT = RETURN_LAT + 1 + fabric_levels(cmb_cfg_pkg::NUM_INST);
-  localparam int HOLD_WINDOW = ISSUE_LAT + WRAP_FLAG_LAT;
-  localparam int HOLD_LEVEL = FAIL_FIFO_DEPTH - HOLD_WINDOW;
+  localparam int NUM_INST = cmb_cfg_pkg::NUM_INST;
+  localparam int ISSUE_LAT = RETURN_LAT + 1 + fabric_levels(NUM_INST);
+  localparam int HOLD_WINDOW = hold_window(NUM_INST);
+  localparam int POP_LAT = push_pop_lat(NUM_INST);
+  localparam int FIFO_DEPTH = fail_fifo_depth(NUM_INST);
+  localparam int HOLD_LEVEL = FIFO_DEPTH - HOLD_WINDOW + 1;
   localparam int CASE_CYCLES = 4_000_000;  // watchdog per case
 
   // DUT SIGNALS
@@ -55,7 +60,6 @@ module cmb_wrap_tb;
   logic [17:0] byte_mask;
   logic fail_flag;
   logic hold_req;
-  logic [FAIL_CNT_W-1:0] fail_count;
   logic cmp_valid;
   logic [DATA_W_MAX-1:0] cmp_bits;
   mem_addr_t cmp_addr;
@@ -77,7 +81,10 @@ module cmb_wrap_tb;
   logic dut_test_mode;
   repair_word_t repair;
   logic fifo_pop;
-  fail_entry_t fifo_entry;
+  logic pop_send;
+  fail_entry_t rec;
+  cnt_req_t cnt_req;
+  logic [FAIL_CNT_W-1:0] cnt;
 
   cmb_wrapper #(
       .INST_IDX(INST_IDX)
@@ -91,14 +98,16 @@ module cmb_wrap_tb;
       .i_byte_mask     (byte_mask),
       .o_fail_flag     (fail_flag),
       .o_hold_req      (hold_req),
-      .o_fail_count    (fail_count),
       .o_cmp_valid     (cmp_valid),
       .o_cmp_bits      (cmp_bits),
       .o_cmp_addr      (cmp_addr),
       .o_cmp_tag       (cmp_tag),
       .o_cmp_bg        (cmp_bg),
-      .i_fifo_pop      (fifo_pop),
-      .o_fifo_entry    (fifo_entry),
+      .i_pop           (fifo_pop),
+      .i_pop_send      (pop_send),
+      .o_rec           (rec),
+      .i_cnt_req       (cnt_req),
+      .o_cnt           (cnt),
       .i_repair_update (1'b0),
       .i_repair_word   ('0),
       .o_mem_ce        (mem_ce),
@@ -262,6 +271,7 @@ module cmb_wrap_tb;
   fn_exp_t fn_ring[RING];
 
   int cyc;
+  bit cnt_exp_own;
   bit check_en;
   bit first_checked;
   bit exp_tm;
@@ -284,6 +294,14 @@ module cmb_wrap_tb;
   int fifo_pushes;
   int fifo_pops;
   int fifo_peak;
+  int records_seen;
+  bit hold_exp;
+  fail_entry_t rec_exp;
+
+  // Count reads: the answer expected in the next cycle, and the last answer
+  // of a read of this instance
+  logic [FAIL_CNT_W-1:0] cnt_exp;
+  int cnt_seen;
 
   int errors;
   int case_errors;
@@ -397,15 +415,18 @@ module cmb_wrap_tb;
       end else if (cmp_bits !== '0) begin
         report("cmp bits without compare");
       end
-      if (int'(fail_count) != exp_count) begin
-        report($sformatf("fail count %0d expected %0d", fail_count, exp_count));
+      if (cnt !== cnt_exp) begin
+        report($sformatf("count answer %0d expected %0d", cnt, cnt_exp));
       end
+      if (cnt_exp_own) cnt_seen = int'(cnt);
+      cnt_exp = (cnt_req.valid && int'(cnt_req.inst) == INST_IDX) ? FAIL_CNT_W'(exp_count) : '0;
+      cnt_exp_own = cnt_req.valid && int'(cnt_req.inst) == INST_IDX;
       if (fail_flag) begin
         flags_seen++;
         last_flag_addr = pack_addr(int'(cmp_addr.bank), int'(cmp_addr.row), int'(cmp_addr.col));
         last_flag_bits = cmp_bits;
       end
-      if (ce.clear) exp_count = (ce.valid && ce.bits != '0) ? 1 : 0;
+      if (ce.clear || cnt_req.clear) exp_count = (ce.valid && ce.bits != '0) ? 1 : 0;
       else if (ce.valid && ce.bits != '0 && exp_count < 65535) exp_count++;
 
       // functional read data
@@ -418,19 +439,21 @@ module cmb_wrap_tb;
       end
       fn_ring[slot_idx].valid = 1'b0;
 
-      // fail FIFO, one entry per failing compare read, hold while free <= W
-      // with an entry popped in this cycle counted as free
-      if (hold_req !== (HAS_DIAG && fifo_exp.size() - int'(fifo_pop) >= HOLD_LEVEL)) begin
-        report($sformatf(
-               "hold request %0b with %0d entries, pop %0b", hold_req, fifo_exp.size(), fifo_pop));
+      // fail FIFO, one entry per failing compare read, hold from the count
+      // of the cycle before, a record in the cycle after each pop with send
+      if (hold_req !== hold_exp) begin
+        report($sformatf("hold request %0b expected %0b", hold_req, hold_exp));
       end
-      if (fifo_exp.size() != 0 && fifo_entry !== fifo_exp[0]) begin
-        report($sformatf("fifo head %h expected %h", fifo_entry, fifo_exp[0]));
+      if (rec !== rec_exp) begin
+        report($sformatf("record %h expected %h", rec, rec_exp));
       end
+      if (rec != '0) records_seen++;
+      rec_exp = '0;
       if (fifo_pop) begin
         if (fifo_exp.size() == 0) begin
           report("pop of an empty fail FIFO");
         end else begin
+          if (pop_send) rec_exp = fifo_exp[0];
           void'(fifo_exp.pop_front());
           void'(fifo_push_cyc.pop_front());
           fifo_pops++;
@@ -441,9 +464,9 @@ module cmb_wrap_tb;
         fifo_push_cyc.push_back(cyc);
         fifo_pushes++;
         if (fifo_exp.size() > fifo_peak) fifo_peak = fifo_exp.size();
-        if (fifo_exp.size() > FAIL_FIFO_DEPTH) report("fail FIFO overflow");
+        if (fifo_exp.size() > FIFO_DEPTH) report("fail FIFO overflow");
       end
-      if (!HAS_DIAG && fifo_entry !== '0) report("fifo entry without diagnostics");
+      hold_exp = HAS_DIAG && (fifo_exp.size() >= HOLD_LEVEL);
       if (u_mem.range_errors != 0) begin
         report("memory saw an address out of range");
         u_mem.range_errors = 0;
@@ -459,7 +482,11 @@ module cmb_wrap_tb;
       fifo_exp.delete();
       fifo_push_cyc.delete();
       exp_count = 0;
-      check_en  = 1'b1;
+      hold_exp = 1'b0;
+      rec_exp = '0;
+      cnt_exp = '0;
+      cnt_exp_own = 1'b0;
+      check_en = 1'b1;
     end
     exp_tm = rst_n && test_mode;
     cyc++;
@@ -488,7 +515,8 @@ module cmb_wrap_tb;
     CMD_IDLE,
     CMD_CLEAR,
     CMD_RESET,
-    CMD_FN
+    CMD_FN,
+    CMD_COUNT_CLEAR
   } cmd_kind_e;
 
   typedef struct {
@@ -507,6 +535,9 @@ module cmb_wrap_tb;
   int hold_pct;
   int pop_pct;  // collector pops the head this often, in percent
   int pop_age;  // or, when not 0, pops each entry this many cycles after its push
+  int send_pct;  // a pop sends its entry as a record this often
+  int cnt_read_pct;  // a count read goes out this often, mostly to this instance
+  bit cnt_clear_now;
   bit obey_hold;
   bit tm_prev;
   bit want_rst_n;
@@ -567,6 +598,11 @@ module cmb_wrap_tb;
       fifo_pop = want_rst_n && (fifo_exp.size() != 0) && (pop_pct >= 100 || (pop_pct > 0 &&
           $urandom_range(99) < pop_pct));
     end
+    pop_send = fifo_pop && ($urandom_range(99) < send_pct);
+    cnt_req.valid = want_rst_n && ($urandom_range(99) < cnt_read_pct);
+    cnt_req.inst = ($urandom_range(3) != 0) ? INST_W'(INST_IDX) : INST_W'($urandom_range(31));
+    cnt_req.clear = cnt_clear_now;
+    cnt_clear_now = 1'b0;
     drive_fn();
     if (mem_member && live && s.kind != OP_IDLE) begin
       pe.valid = 1'b1;
@@ -678,7 +714,8 @@ module cmb_wrap_tb;
           fn_cmd   = cur;
           fn_fixed = 1'b1;
         end
-        default:   ;
+        CMD_COUNT_CLEAR: cnt_clear_now = 1'b1;
+        default: ;
       endcase
       cur_left--;
       last = (cur_left == 0);
@@ -769,6 +806,10 @@ module cmb_wrap_tb;
     c.fn_addr = addr;
     c.fn_data = data;
     push(c);
+  endfunction
+
+  function automatic void push_count_clear();
+    push(command(CMD_COUNT_CLEAR));
   endfunction
 
   task automatic sync();
@@ -890,6 +931,7 @@ module cmb_wrap_tb;
     fifo_pops = 0;
     fifo_peak = fifo_exp.size();
     holds_seen = 0;
+    records_seen = 0;
   endtask
 
   // The directed check is evaluated by the caller after a drain
@@ -952,9 +994,20 @@ module cmb_wrap_tb;
     hold_pct = 0;
     pop_pct = 100;
     pop_age = 0;
+    send_pct = 70;
+    cnt_read_pct = 80;
+    cnt_clear_now = 1'b0;
+    cnt_req = '0;
+    cnt_exp = '0;
+    cnt_exp_own = 1'b0;
+    cnt_seen = 0;
+    hold_exp = 1'b0;
+    rec_exp = '0;
+    records_seen = 0;
     holds_seen = 0;
     obey_hold = 1'b1;
     fifo_pop = 1'b0;
+    pop_send = 1'b0;
     fifo_pushes = 0;
     fifo_pops = 0;
     fifo_peak = 0;
@@ -1132,7 +1185,7 @@ module cmb_wrap_tb;
       drain();
       end_case(
           flags_seen == 1 && last_flag_addr == addr && last_flag_bits == (144'(1) << bit_idx)
-               && fail_count == 1);
+               && cnt_seen == 1);
       u_mem.clear_faults();
     end
 
@@ -1189,12 +1242,14 @@ module cmb_wrap_tb;
         reads += DEPTH;
       end
       drain();
-      count_full = int'(fail_count);
+      pop_pct = 100;
+      idle_cycles(FIFO_DEPTH + 8);
+      count_full = cnt_seen;
       push_clear(1'b0);
       drain();
-      count_cleared = int'(fail_count);
+      idle_cycles(8);
+      count_cleared = cnt_seen;
       u_mem.set_garbage(1'b0);
-      pop_pct = 100;
       end_case(
           count_full == 65535 && count_cleared == 0 && flags_seen >= 65536 &&
                (!HAS_DIAG || (fifo_pushes == flags_seen && fifo_pops == fifo_pushes)));
@@ -1206,6 +1261,7 @@ module cmb_wrap_tb;
       int length;
       int burst;
       bit full_seen;
+      int slots_taken;
       length = (DEPTH < 1024) ? DEPTH : 1024;
       burst = (DEPTH < 64) ? DEPTH : 64;
       e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
@@ -1218,22 +1274,62 @@ module cmb_wrap_tb;
       pop_pct  = 0;
       push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, burst), op(OP_READ, 1'b0)));
       repeat (4 * HOLD_WINDOW + 20) @(posedge clk);
-      full_seen = (fifo_exp.size() == FAIL_FIFO_DEPTH) && (hold_req === 1'b1);
+      full_seen = (fifo_exp.size() == FIFO_DEPTH) && (hold_req === 1'b1);
       pop_pct   = 100;
       drain();
       end_case(
-          full_seen && fifo_peak == FAIL_FIFO_DEPTH && fifo_pushes == burst &&
+          full_seen && fifo_peak == FIFO_DEPTH && fifo_pushes == burst &&
                fifo_pops == burst && fifo_exp.size() == 0);
 
-      // The collector pops an entry three cycles after its push at the earliest
-      begin_case("fail fifo never holds when popped three cycles after each push");
-      pop_age = 3;
+      // The collector pops every entry POP_LAT cycles after its push, so a
+      // wrapper that fails on every read drains at one record per cycle.
+      begin_case("fail on every read drains at full rate, hold never raised");
+      pop_age = POP_LAT;
       hold_pct = 0;
+      send_pct = 100;
       e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
       push_element(with_ops(e, op(OP_READ, 1'b0)));
+      sync();
+      slots_taken = cyc - case_start;
       drain();
-      pop_age = 0;
-      end_case(holds_seen == 0 && fifo_pushes == length && fifo_pops == length);
+      idle_cycles(POP_LAT + 2);
+      pop_age  = 0;
+      send_pct = 70;
+      end_case(
+          holds_seen == 0 && fifo_pushes == length && fifo_pops == length &&
+               records_seen == length && fifo_peak <= POP_LAT + 1 && slots_taken <= length + 2);
+
+      // Count mode discards entries without a record
+      begin_case("pop without send discards, pop with send returns the record");
+      pop_pct = 60;
+      send_pct = 0;
+      e = element(AM_LINEAR, 1'b0, 1'b0, 0, burst);
+      push_element(with_ops(e, op(OP_READ, 1'b0)));
+      drain();
+      pop_pct = 100;
+      drain();
+      full_seen = (records_seen == 0) && (fifo_pops == burst);
+      send_pct  = 100;
+      push_element(with_ops(e, op(OP_READ, 1'b0)));
+      drain();
+      send_pct = 70;
+      end_case(full_seen && records_seen == burst && fifo_pops == 2 * burst);
+
+      // FAIL_COUNT read and clear
+      begin_case("count read and clear");
+      cnt_read_pct = 100;
+      push_count_clear();
+      drain();
+      full_seen = (cnt_seen == 0);
+      push_element(with_ops(e, op(OP_READ, 1'b0)));
+      drain();
+      idle_cycles(8);
+      full_seen = full_seen && (cnt_seen == burst);
+      push_count_clear();
+      drain();
+      full_seen = full_seen && (cnt_seen == 0);
+      cnt_read_pct = 80;
+      end_case(full_seen);
 
       begin_case("fail fifo pop order with random pops and holds");
       hold_pct = 5;
@@ -1247,19 +1343,18 @@ module cmb_wrap_tb;
       drain();
       end_case(
           fifo_pushes == flags_seen && fifo_pops == fifo_pushes && fifo_exp.size() == 0 &&
-               fifo_peak <= FAIL_FIFO_DEPTH && fifo_pushes >= length);
+               fifo_peak <= FIFO_DEPTH && fifo_pushes >= length);
 
       // Without issue hold the FIFO takes exactly its depth, and a reset empties it
       begin_case("fail fifo holds its depth, then reset clears it");
       hold_pct = 0;
-      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FAIL_FIFO_DEPTH), op(OP_WRITE, 1'b1)
-                   ));
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FIFO_DEPTH), op(OP_WRITE, 1'b1)));
       drain();
       pop_pct   = 0;
       obey_hold = 1'b0;
-      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FAIL_FIFO_DEPTH), op(OP_READ, 1'b1)));
+      push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, FIFO_DEPTH), op(OP_READ, 1'b1)));
       drain();
-      full_seen = (fifo_exp.size() == FAIL_FIFO_DEPTH) && (hold_req === 1'b1);
+      full_seen = (fifo_exp.size() == FIFO_DEPTH) && (hold_req === 1'b1);
       push_reset(3, 1'b1);
       sync();
       full_seen = full_seen && (fifo_exp.size() == 0) && (hold_req === 1'b0);
@@ -1268,8 +1363,7 @@ module cmb_wrap_tb;
       push_element(with_ops(element(AM_LINEAR, 1'b0, 1'b0, 0, 8), op(OP_READ, 1'b1)));
       drain();
       end_case(
-          full_seen && fifo_pushes == FAIL_FIFO_DEPTH + 8 && fifo_pops == 8 &&
-               fifo_exp.size() == 0);
+          full_seen && fifo_pushes == FIFO_DEPTH + 8 && fifo_pops == 8 && fifo_exp.size() == 0);
       u_mem.set_garbage(1'b0);
     end
 

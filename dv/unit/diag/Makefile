@@ -1,0 +1,38 @@
+# Unit tests of the fail collector, one binary per build
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/diag
+VERILATOR ?= verilator
+JOBS      ?= 1
+SEED      ?= 1
+BUILDS    ?= default lean max
+
+# Testbench style (initialized variables, blocking model updates, unused
+# fields) is waived here; the RTL is linted on its own with full -Wall.
+# Loops over the instances stay loops, which builds the 32-instance bench in
+# about a minute instead of ten.
+VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT -Wno-BLKSEQ \
+          -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL -Wno-INITIALDLY --unroll-count 4 \
+          --top-module cmb_collector_tb \
+          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl/prim/cmb_fifo.sv \
+      $(ROOT)/rtl/diag/cmb_fail_log.sv $(ROOT)/rtl/diag/cmb_collector.sv
+
+.PHONY: test
+.SECONDARY:
+
+test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(BUILDS)))
+	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
+	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+
+$(BUILD_DIR)/%/Vcmb_collector_tb: cmb_collector_tb.sv $(ROOT)/rtl/diag/cmb_collector.sv \
+  $(ROOT)/rtl/diag/cmb_fail_log.sv $(ROOT)/rtl/prim/cmb_fifo.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -GSEED=$(SEED) -Mdir $(@D) $(call RTL,$*) cmb_collector_tb.sv \
+	  > $(@D)/verilate.log 2>&1 || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
+	@rm -f $(@D)/*.gch
+
+# A run whose binary stops early has no summary line and counts as one failure.
+$(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_collector_tb
+	@$< +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
+	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@echo "$*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
