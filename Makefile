@@ -29,11 +29,11 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 # same file list. A variant name maps to its parameter, no-repair to HAS_REPAIR.
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
-SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse test-model test-top test-top-model test-lean \
+SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag test-model test-top test-top-model test-lean \
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
-	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-pnr \
+	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-harden test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
 	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS))
 
@@ -110,7 +110,7 @@ test:
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
 
-unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse: unit-%:
+unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag: unit-%:
 	@mkdir -p $(TEST_DIR)
 	@$(call UNIT_MAKE,$*) > $(TEST_DIR)/$@.out 2>&1; status=$$?; \
 	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
@@ -434,6 +434,14 @@ $(eval $(call tb_rule,access,rtl/cmb_default.f,dv/tests/top/cmb_access_test.cpp)
 test-access:
 	$(call run_suite,test-access,access,)
 
+# Release hardening at the top: garbage memory timing, FAIL_COUNT reads beside
+# pops, commands from both hosts in consecutive accesses, ABORT right after START,
+# and TCK held still through resets
+$(eval $(call tb_rule,harden,rtl/cmb_default.f,dv/model/cmb_chain_model.cpp dv/model/cmb_fuse_image.cpp dv/tests/top/cmb_harden_test.cpp))
+
+test-harden:
+	$(call run_suite,test-harden,harden,)
+
 # Fuse images streamed through the serial chain, resets in mid-operation and
 # ABORT in the retest hand-over, on the default build and the reset cases on max
 CHAIN_FUSE_SRC := dv/model/cmb_fuse_image.cpp dv/model/cmb_ra_model.cpp dv/tests/top/cmb_chain_fuse_test.cpp
@@ -481,7 +489,7 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
 	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-audit-ops:audit_ops test-meet:meet_default test-pc-width:pc_width \
-	test-fuse-timing:fuse_timing test-access:access test-pnr:pnr_top \
+	test-fuse-timing:fuse_timing test-access:access test-harden:harden test-pnr:pnr_top \
 	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \
@@ -585,10 +593,12 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # GATE LEVEL OF THE PNR BUILD (outside CI, after `make synth-pnr`)
 # Icarus runs the netlist of the layout top from X with the flow's ASAP7 cell
 # models and the fakeram models of dv/tb/pnr. `make xcheck` runs March C- on
-# one macro, `make gate` on all eight (about half an hour). Both fail on any
-# control output that is unknown after reset. GATE_NETLIST can name another
-# netlist of the layout top, and GATE_PLUSARGS can add a stuck-at fault, such
-# as "+fakeram_stuck=g_mem[4] +stuck_addr=63 +stuck_bit=20 +stuck_value=1
+# one macro twice, once with TCK running from power-up and once with TCK held
+# still and i_trst_n low until the core resets are over (+tck_still). `make
+# gate` runs all eight macros (about half an hour). All fail on any control
+# output that is unknown after reset. GATE_NETLIST can name another netlist of
+# the layout top, and GATE_PLUSARGS can add a stuck-at fault, such as
+# "+fakeram_stuck=g_mem[4] +stuck_addr=63 +stuck_bit=20 +stuck_value=1
 # +expect_fail=10".
 GATE_NETLIST ?= $(PNR_DIR)/results/asap7/cmb_pnr/cmb_pnr_top/1_2_yosys.v
 GATE_DIR     := $(BUILD_DIR)/gate
@@ -599,7 +609,8 @@ GATE_PLUSARGS ?=
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 
-.PHONY: gate xcheck gate-verilator gate-inputs
+.PHONY: gate xcheck xcheck-tck-running xcheck-tck-still xcheck-rtl xcheck-rtl-tck-running \
+	xcheck-rtl-tck-still gate-verilator gate-inputs
 gate-inputs:
 	@test -n "$(FLOW_HOME)" && test -f $(CELL_DIR)/empty.v || { echo "gate: ASAP7 cell models not found under FLOW_HOME"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth-pnr"; exit 1; }
@@ -621,8 +632,38 @@ define gate_run
 	    "($$(( $$(date +%s) - start )) s run)"; exit $$status
 endef
 
-xcheck: $(GATE_DIR)/cmb_gate.vvp
+xcheck: xcheck-tck-running xcheck-tck-still
+
+xcheck-tck-running: $(GATE_DIR)/cmb_gate.vvp
 	$(call gate_run,xcheck,$(VVP) -n $< +march_sel=08)
+
+xcheck-tck-still: $(GATE_DIR)/cmb_gate.vvp
+	$(call gate_run,xcheck-tck-still,$(VVP) -n $< +march_sel=08 +tck_still)
+
+# The same two runs on the RTL, which Icarus cannot read directly. Yosys
+# elaborates the layout top without synthesis (processes to flops, flattened,
+# fakeram macros left as boxes), so the bench finds the macro pins under their
+# netlist names. It needs no flow and takes about a minute.
+GATE_RTL_DIR := $(BUILD_DIR)/gate-rtl
+GATE_MACROS  := $(filter-out %/cmb_fakeram.sv %/cmb_tb_top.sv,$(wildcard dv/tb/pnr/*.sv))
+
+$(GATE_RTL_DIR)/cmb_gate.vvp: $(RTL_SRC) $(GATE_MODELS) $(wildcard dv/tb/pnr/*.svh) dv/gate/cmb_gate_tb.sv
+	@mkdir -p $(GATE_RTL_DIR)
+	$(YOSYS) -q -l $(GATE_RTL_DIR)/elab.log -p "read_verilog -sv -lib -Idv/tb/pnr $(GATE_MACROS); \
+	  read_slang -D SYNTHESIS --top cmb_pnr_top -f rtl/cmb_pnr.f; hierarchy -top cmb_pnr_top; \
+	  proc; flatten; opt_clean; write_verilog -noattr $(GATE_RTL_DIR)/cmb_pnr_elab.v" \
+	  || { echo "BUILD FAILED cmb_pnr_elab"; exit 1; }
+	$(IVERILOG) -g2012 -Idv/tb/pnr -o $@ -s cmb_gate_tb $(GATE_MODELS) dv/gate/cmb_gate_tb.sv \
+	  $(GATE_RTL_DIR)/cmb_pnr_elab.v > $(GATE_RTL_DIR)/cmb_gate.build.log 2>&1 \
+	  || { tail -n 30 $(GATE_RTL_DIR)/cmb_gate.build.log; echo "BUILD FAILED cmb_gate (RTL)"; rm -f $@; exit 1; }
+
+xcheck-rtl: xcheck-rtl-tck-running xcheck-rtl-tck-still
+
+xcheck-rtl-tck-running: $(GATE_RTL_DIR)/cmb_gate.vvp
+	$(call gate_run,xcheck-rtl,$(VVP) -n $< +march_sel=08)
+
+xcheck-rtl-tck-still: $(GATE_RTL_DIR)/cmb_gate.vvp
+	$(call gate_run,xcheck-rtl-tck-still,$(VVP) -n $< +march_sel=08 +tck_still)
 
 gate: $(GATE_DIR)/cmb_gate.vvp
 	$(call gate_run,gate,$(VVP) -n $< +march_sel=ff $(GATE_PLUSARGS))

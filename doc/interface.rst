@@ -584,29 +584,53 @@ All resets are active low. ``i_rst_n`` and ``i_por_n`` act at the first
 ``i_clk`` rising edge at which they are low and are released through a
 two-stage reset synchronizer, so logic leaves reset two ``i_clk`` cycles after
 the pin rises. A pulse on either of them must cover at least two rising edges
-of ``i_clk``. ``i_trst_n`` clears the TAP controller state and the instruction
-register asynchronously, without a clock and without a release synchronizer,
-as IEEE 1149.1 requires for TRST, and so does the falling-edge TDO stage.
-These are the only registers with an asynchronous reset. The other TCK
-registers, including the TCK side of the bridge, reset synchronously while
-``i_trst_n`` is low or the controller is in Test-Logic-Reset. That condition
-passes through a two-stage TCK synchronizer on assertion as well as on
-release, so a register resets at a rising TCK edge if and only if the
-condition held two rising edges earlier. Capture-DR comes three edges after
-Test-Logic-Reset at the earliest, so the delay never meets a scan. The four
-bridge synchronizers (request into the core, and acknowledge, ``i_rst_n``
-and ``i_por_n`` into TCK) have no reset, so that a side leaving reset sees
+of ``i_clk``.
+
+``i_trst_n`` acts without TCK, as IEEE 1149.1 requires of TRST, and is the one
+asynchronous reset of the block. Its assertion clears the registers in the
+table below at once, whether TCK runs or not. The controller, the instruction
+register and the TDO stage are released directly by the pin, because
+Test-Logic-Reset holds under TMS = 1 and the controller must follow TMS from
+the first rising TCK edge after the release. The bridge handshake state is
+released through a reset synchronizer in the TCK domain, so it leaves reset in
+step with TCK. The controller reaches Capture-DR no earlier than the third
+rising edge after the release, so that release never meets a scan.
+Test-Logic-Reset resets the same bridge state and the data register shift
+stage synchronously, at every rising TCK edge in that state.
+
+.. list-table:: TCK registers and ``i_trst_n``
+   :header-rows: 1
+
+   * - Registers
+     - Asserted
+     - Released
+   * - TAP controller state, instruction register, TDO stage
+     - At once by the pin
+     - At once by the pin
+   * - Bridge handshake state (pending flag, request level, stored response)
+     - At once by the pin
+     - At the second rising TCK edge after the pin rises
+   * - Data register shift stage
+     - At the first rising TCK edge in Test-Logic-Reset
+     - Once the controller leaves Test-Logic-Reset
+   * - Held bridge command, bridge synchronizers
+     - Never
+     - Not applicable
+
+The held command keeps no reset because the core may still be latching a
+request that ``i_trst_n`` has just taken down, and a cleared command would
+then be performed as a write that was never sent. The four bridge
+synchronizers (request into the core, and acknowledge, ``i_rst_n`` and
+``i_por_n`` into TCK) have no reset either, so that a side leaving reset sees
 the true level of the other side. The TCK side combines the two reset pins
 only after their synchronizers. The synchronizers become known two clocks
-after reset with their clock running.
+after power-up with their clock running.
 
-At power-up, ``i_trst_n`` must be low for at least four rising edges of TCK,
-with TCK running, before ``i_rst_n`` and ``i_por_n`` are released. The TCK
-side of the bridge resets only on TCK edges, and its request level reaches the
-core through a synchronizer. A core that leaves reset earlier can sample a
-request level that is not yet defined. The TCK reset synchronizer has no reset
-of its own, so the TCK registers outside the controller take their reset
-values at the third rising TCK edge with ``i_trst_n`` low.
+``i_trst_n`` must be low at power-up, for any length of time and with or
+without TCK. It holds the request level low on its own, so the core resets can
+end before, with or after it, and TCK can stand still through all of them. A
+release of ``i_trst_n`` must meet the setup time of TMS before a rising TCK
+edge at which TMS is 0. A release near an edge with TMS = 1 is harmless.
 
 .. list-table:: What each reset does alone
    :header-rows: 1
@@ -632,8 +656,9 @@ values at the third rising TCK edge with ``i_trst_n`` low.
      - Microcode store contents, the TAP.
      - As for ``i_rst_n``, and ``o_mem_repair`` is 0.
    * - ``i_trst_n``
-     - TAP controller to Test-Logic-Reset and IR to IDCODE at once. The TCK
-       side of the bridge drops its request and its stored response.
+     - TAP controller to Test-Logic-Reset and IR to IDCODE at once, without
+       TCK. The TCK side of the bridge drops its request and its stored
+       response at once and keeps the held command.
      - Everything in the core domain. A running test continues.
      - ``o_tdo_en`` low.
 
@@ -668,11 +693,24 @@ follows, where R = 3 + 2 x ``FABRIC_LAT`` (5 in builds of up to 8 instances,
      - Step
    * - s
      - Served: the arbiter picks the access.
+   * - s + 1
+     - The request leaves the register file for every owner, and a
+       ``FAIL_COUNT`` read leaves for the wrappers.
    * - s + 2
      - Performed: every owner judges the access against its state in this
        cycle. A read returns the value the register holds in this cycle,
-       except ``FAIL_COUNT``, which returns the count of cycle
-       s + 1 + ``FABRIC_LAT``.
+       with two exceptions. ``FAIL_COUNT`` returns the count of cycle
+       s + 1 + ``FABRIC_LAT``. State that the register file copies from
+       other units returns its value of cycle s + 1, which covers
+       ``STATUS.stopped``, ``STATUS.overweight``, ``STATUS.ra_valid``,
+       ``STATUS.fuse_busy``, ``STATUS.repair_valid``, ``PC``, ``STEPS`` and
+       ``OVERWEIGHT``. START and RESUME are judged against the same copies
+       and against the chain's busy state of cycle s + 1. The fuse
+       controller likewise judges a ``FUSE_CMD`` against
+       ``RA_STATUS.valid``, the chain's busy state and the verdicts of cycle
+       s + 1. A START or ``FUSE_CMD`` performed in the cycle in which the
+       fuse controller or the chain falls idle, or ``RA_STATUS.valid``
+       rises, is therefore judged as in the cycle before.
    * - s + 3
      - A write is accepted: its effect is seen from this cycle. Every cycle
        count in this document that starts from an accepted write counts
@@ -687,7 +725,8 @@ are seen by every owner before the next access is performed. Two commands
 from the two hosts therefore interlock in the order in which they are
 served. When the TAP bridge and APB both wait for service, the one that was
 not served last goes first and the other follows R cycles later (after reset
-the TAP goes first), so neither can starve.
+the TAP goes first), so neither can starve. A host request waits at most R
+cycles for service.
 
 An access either completes or is refused with an error. A refused write
 changes nothing. An access is refused when:
@@ -721,12 +760,14 @@ before ``o_pready`` is high. ``o_pslverr`` is high for a refused access and
 for a write with ``i_pstrb`` other than 0xF (nothing is written). A transfer
 has R wait states when no TAP access is in flight or waiting, and at most 2R
 while the core is out of reset, because the arbiter makes it wait for one TAP
-access at most.
+access at most. A write with a bad strobe is never served and completes with
+one wait state.
 
 No master is granted while the core is in reset, and ``o_pready`` stays low.
 A transfer whose access phase is already open when ``i_rst_n`` falls completes
-after the reset with ``o_pslverr`` high and is not performed, because the
-reset may have met it after the register had already taken it. A transfer
+after the reset with ``o_pslverr`` high. It is performed at most once, and
+only if the reset falls after the cycle in which it is performed (s + 2), so
+software reads the register again to learn whether a write took effect. A transfer
 whose access phase opens inside the reset, including the two cycles in which
 the reset synchronizer still holds the core, waits and is performed normally
 once the core is out of reset. ``i_por_n`` clears the slave's record of which
@@ -849,7 +890,13 @@ Host timing rules
 * After the Update-DR that launches a request, the host spends at least 8 TCK
   cycles in Run-Test/Idle, or in other states, before the Capture-DR that
   reads its response. This holds for any TCK period of at least nine
-  ``i_clk`` periods.
+  ``i_clk`` periods. The request rises at the first TCK edge after Update-DR,
+  and the acknowledge rises at most 5 + 2R ``i_clk`` cycles later (one to the
+  first core edge, three through the synchronizer into the request state, R
+  waiting for an APB access, R for the access itself and one for the
+  acknowledge register). For R = 7 that is less than three TCK periods. The
+  TCK side needs at most four more edges to store the response, so 6 TCK in
+  Run-Test/Idle are enough and 8 leave a margin.
 * A capture that comes too early shows ``pending`` = 1 and ``done`` = 0. The
   host then polls with ``valid`` = 0 until ``done`` = 1.
 * A host that starts a run polls ``STATUS`` until ``busy`` = 0. While
@@ -864,8 +911,8 @@ level. Both levels reset to 0.
 
 1. The TCK side raises the request.
 2. The core side sees request high and acknowledge low, performs the access
-   once through the register file, latches the result and raises
-   acknowledge.
+   once through the register file, latches the result, which the register
+   file returns R cycles after it serves the access, and raises acknowledge.
 3. The TCK side sees acknowledge high, stores the response (``done`` = 1) and
    drops the request.
 4. The core side sees request low and drops acknowledge. The TCK side is idle
@@ -1732,23 +1779,88 @@ sequencer:
    * - Fail flag and compare result at the wrapper output, for all
        wrappers whatever their read latency
      - t + ``FABRIC_LAT`` + 8
-   * - Fail flags and hold requests back at the sequencer
+   * - Fail flags back at the collector and the register file
      - t + ``FABRIC_LAT`` + 10
+   * - Hold raised by this slot's FIFO entry seen by the sequencer
+     - t + ``FABRIC_LAT`` + 11
    * - Group switch or done after the last slot
      - t + ``FABRIC_LAT`` + 11 at the earliest
 
 Only members of the current group act on slots. The group changes only with
 the pipeline drained.
 
+Return paths
+------------
+
+Records and fail counts come back from the wrappers through registered OR
+trees of ``FABRIC_LAT`` levels with a fan-in of at most 8. Requests reach the
+wrappers through registered fan-out trees of the same depth. Only the
+addressed wrapper answers, and every other wrapper drives 0, so the trees need
+no select. Records and counts have trees of their own, because a pop and a
+count read can reach two wrappers in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Start (cycle u)
+     - At the wrappers
+     - Answer at the centre
+   * - Record
+     - Collector pop, with or without send
+     - u + ``FABRIC_LAT``: the head entry is popped
+     - u + 2 x ``FABRIC_LAT`` + 1: the entry, if sent, else 0
+   * - Fail count
+     - Count request of the register file
+     - u + ``FABRIC_LAT``: the count of this cycle is taken
+     - u + 2 x ``FABRIC_LAT`` + 1: the addressed count
+   * - Count clear (START accepted)
+     - Count request of the register file
+     - u + ``FABRIC_LAT``: the count restarts at the fail of this cycle
+     - none
+
+At most one wrapper is sent a record per cycle. A pop without send (count
+mode with a full log) discards the entry. The clear slot of a pass also
+restarts every count.
+
+Hold window and FIFO depth
+--------------------------
+
+Flow control is one registered hold at the sequencer. Its sources are the
+wrapper fail FIFOs and the collector, and each of them leaves a register. The
+wrapper holds are ORed in a leaf register and the root register, and the
+collector's hold joins at the root register.
+
+* W = ``FABRIC_LAT`` + 12 is the hold window: the wrapper's hold register,
+  the two return tree registers, the sequencer's slot register, the fabric
+  and the 8 cycles from the wrapper input to its FIFO push.
+* P = ``FABRIC_LAT`` + 3 is the push-to-pop latency: the fail flag's two
+  return registers, the collector's pop register and the pop fan-out.
+* Every fail FIFO (wrapper and the collector's vector FIFO) holds W + P
+  entries, 17 in builds of up to 8 instances and 19 in builds of up to 64.
+
+A wrapper's hold request is high in cycle c + 1 exactly when its FIFO holds
+P + 1 or more entries after the push and pop of cycle c. We take the count
+after this cycle's push, so at most W - 1 further pushes arrive once the
+request is high, and a FIFO that reaches P + 1 entries never holds more than
+W + P.
+A wrapper that fails on every read and is popped P cycles after each push
+keeps P entries, so it drains at one record per cycle and never raises the
+hold.
+
 Fail capture
 ============
 
 Each wrapper sends one fail flag per slot back to the collector, which logs
 the failing reads of a slot in instance order. The log order is therefore slot
-order, then instance order. Per-instance counters in the wrappers see all
-fails without stalling. In a run without abort and without saturation,
-the sum of ``FAIL_COUNT`` equals ``LOG_TOTAL`` plus ``LOG_OVERFLOW``, and
-each fail is logged once or counted, not both.
+order, then instance order. The collector pops the failing wrapper's entry,
+and the address and failing bits return to it ``record_lat()`` cycles later
+(3 in builds of up to 8 instances, 5 in builds of up to 64). A record counts
+in ``LOG_COUNT`` and ``LOG_TOTAL`` from the cycle after its data has arrived.
+Per-instance counters in the wrappers see all fails without stalling. In a
+run without abort and without saturation, the sum of ``FAIL_COUNT`` equals
+``LOG_TOTAL`` plus ``LOG_OVERFLOW``, and each fail is logged once or counted,
+not both.
 
 * **Count mode** (``MODE.stop_en`` = 0). Fails are logged until the log holds
   16 records. Later fails are added to ``LOG_OVERFLOW`` and the run does not
@@ -1823,8 +1935,9 @@ Hold protocol
 
 The cycle-level rules of stop, resume and abort between the sequencer, the
 fabric, the wrapper FIFOs, the collector and the log, including a core reset
-during a stop, are in `hold_protocol.rst <hold_protocol.rst>`_. They keep the
-rules above and in `Requests that meet`_.
+during a stop, are in the note "Fail capture hold protocol", together with the
+hold window and the FIFO depths. They keep the rules above and in
+`Requests that meet`_.
 
 Redundancy analysis
 ===================
@@ -2681,7 +2794,7 @@ Interrupts and status outputs
 =============================
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. A set event in
-the same cycle as the clearing write wins.
+the cycle in which the clearing write is performed wins.
 
 .. list-table::
    :header-rows: 1
@@ -2788,8 +2901,9 @@ Bridge
      - Behavior
      - Response seen at the next capture
    * - Both sides reset together
-     - Request and acknowledge are both 0 after reset, so no request is
-       seen and none is performed.
+     - ``i_trst_n`` takes the request to 0 at once, with or without TCK, and
+       the core side resets its acknowledge to 0, so no request is seen and
+       none is performed. The resets can end in either order.
      - ``done`` = 0, ``met_reset`` = 1
    * - Core reset alone
      - The core side comes out with acknowledge 0 and marks itself fresh. A
@@ -2798,10 +2912,15 @@ Bridge
        clears when the request is seen low.
      - ``done`` = 1, ``met_reset`` = 1, ``error`` = 1, ``rdata`` = 0
    * - TAP reset alone (``i_trst_n`` or Test-Logic-Reset)
-     - The TCK side drops the request and waits for acknowledge low before
-       launching again (``pending`` = 1 meanwhile). A core access already
-       begun completes once, and the core raises no acknowledge when the
-       request is already low. A running test is not disturbed.
+     - The TCK side drops the request, at once for ``i_trst_n`` and at the
+       next rising TCK edge for Test-Logic-Reset. The held command keeps its
+       value, so a core that has already seen the request performs exactly
+       the command sent, and only once. A command taken at Update-DR whose
+       request has not yet risen is not performed. The TCK side waits for
+       acknowledge low before launching again (``pending`` = 1 meanwhile).
+       A core access already begun completes once, and the core raises no
+       acknowledge when the request is already low. A running test is not
+       disturbed.
      - ``done`` = 0, ``met_reset`` = 1. The response of the interrupted
        request is lost.
    * - Core in reset at Update-DR
@@ -2826,10 +2945,17 @@ whether a write took effect.
 TAP asynchronous reset
 ----------------------
 
-With TCK stopped in any state, a low pulse on ``i_trst_n`` puts the controller
-in Test-Logic-Reset and the IR at IDCODE before the next TCK edge. The first
-TCK edge after release already moves the controller according to TMS, so TMS
-= 0, 1, 0, 0 after release reaches Shift-DR with IDCODE selected.
+With TCK stopped in any state, a low pulse on ``i_trst_n`` of any length puts
+the controller in Test-Logic-Reset, the IR at IDCODE and ``o_tdo_en`` low
+before the next TCK edge. It also takes the bridge request low, which the core
+sees through its synchronizer while TCK is still stopped. The first TCK edge
+after release already moves the controller according to TMS, so TMS = 0, 1,
+0, 0 after release reaches Shift-DR with IDCODE selected.
+
+The same holds from power-up. With ``i_trst_n`` low and TCK held still
+through the core resets, the core leaves reset with the request level known
+at 0 and performs nothing. Once TCK starts, the first REGACC access is
+performed normally.
 
 Requests that meet
 ==================
@@ -2843,10 +2969,17 @@ outcome. "Busy" means ``STATUS.busy``.
    * - Requests
      - Outcome
    * - TAP and APB access the same register in the same cycle
-     - Served in consecutive cycles, the one not served last first (TAP first
-       after reset). The second sees the effect of the first. Which one wins
-       a write is therefore set by the arbiter, and software must not rely on
-       it.
+     - Served R cycles apart, the one not served last first (TAP first after
+       reset). The second is performed after the first has taken effect and
+       sees it. Which one wins a write is therefore set by the arbiter, and
+       software must not rely on it.
+   * - START, ``CHAIN_CTRL`` or ``FUSE_CMD`` from one host while such a
+       command from the other is in flight (for example a TAP ``FUSE_CMD``
+       LOAD served in cycle c and an APB START waiting)
+     - Performed in the order served. The second is served in c + R at the
+       earliest and judged in c + R + 2, when every owner sees the busy state
+       that the first raised, so it meets the first as the rows below state
+       (here the START is refused). The first command is never undone.
    * - TAP and APB load microcode at the same time
      - The holding registers and ``UCODE_ADDR`` are shared, so interleaved
        loads corrupt each other. The order is free and the result undefined
@@ -2860,10 +2993,10 @@ outcome. "Busy" means ``STATUS.busy``.
      - Refused.
    * - START while the fuse controller is busy (including the power-on load)
      - Refused.
-   * - START in the cycle in which ``done`` rises
+   * - START performed in the cycle in which ``done`` rises
      - Accepted, because ``busy`` reads 0 from that cycle.
-   * - START within ``NUM_INST`` + 2 cycles of an ``INST_SEL`` or
-       ``TOGGLE_BUDGET`` write
+   * - START accepted within ``NUM_INST`` + 2 cycles after an ``INST_SEL``
+       or ``TOGGLE_BUDGET`` write is accepted
      - Accepted. The run uses the new values and waits for the group.
    * - ABORT while busy and not stopped
      - Issue stops at once, slots in flight complete, pending fail records are
@@ -2875,8 +3008,12 @@ outcome. "Busy" means ``STATUS.busy``.
        START.
    * - ABORT while idle
      - No effect, no error.
-   * - ABORT in the cycle in which ``done`` rises
+   * - ABORT performed in the cycle in which ``done`` rises
      - No effect. The run ends normally.
+   * - ABORT served right after START
+     - Accepted. The run ends with ``done`` = 1 and ``aborted`` = 1. The
+       START has already cleared every result register, ``FAIL_COUNT``
+       included, so none of them shows the previous run.
    * - ABORT and an error in the same cycle
      - The abort is taken, ``aborted`` = 1 and no error is reported.
    * - ABORT while a run drains after errors 1 to 5
@@ -2890,11 +3027,14 @@ outcome. "Busy" means ``STATUS.busy``.
    * - RESUME from one host while the other reads the log
      - Served in arbiter order. Records read after RESUME are gone, so
        software reads the log before it resumes.
-   * - Log read in the cycle a record is pushed
-     - The read sees the log before the push (old ``LOG_COUNT``, the new
-       record reads 0). Held records never change during a run.
+   * - Log read performed (cycle s + 2) in the cycle in which a record
+       is written
+     - The read sees the log before the write (old ``LOG_COUNT`` and
+       ``LOG_TOTAL``, the new record reads 0). Held records never change
+       during a run.
    * - ``FAIL_COUNT``, ``RUN_CYCLES``, ``STEPS``, ``PC`` read while busy
-     - Live values at the cycle the read is served. The order is free.
+     - Live values of the cycles given in `Register access`_. The order
+       against the run is free.
    * - Microcode written while busy
      - Refused. The store is unchanged.
    * - Verdict read while the search runs
@@ -2912,6 +3052,15 @@ outcome. "Busy" means ``STATUS.busy``.
    * - START or fuse command while the chain is busy, including a step of
        the retest hand-over that finishes after ``done``
      - Refused.
+   * - SHIFT, REPLACE, START or fuse command served right behind a CAPTURE
+       or UPDATE that was served in cycle s
+     - The CAPTURE or UPDATE keeps the chain busy in cycles s + 3 to s + 6,
+       and the next access is performed in s + R + 2 at the earliest, so a
+       SHIFT or REPLACE is accepted and acts on the captured or updated
+       chain. A START or fuse command is judged against the chain of the
+       cycle after it is served. Served in s + R, which only the other host
+       can reach, it is refused. Served later, as every access of the same
+       host is (s + R + 2 over APB), it is accepted.
    * - PROGRAM while ``RA_STATUS.valid`` is 0
      - Refused.
    * - CAPTURE while ``RA_STATUS.valid`` is 0 (search still running, after
@@ -2932,7 +3081,7 @@ outcome. "Busy" means ``STATUS.busy``.
        `Retest`_.
    * - LOAD while the search of the last run still runs
      - Performed. The search result is not affected.
-   * - ``IRQ_STATUS`` clear in the same cycle as a set event
+   * - ``IRQ_STATUS`` clear performed in the cycle of a set event
      - The bit stays set.
    * - APB transfer when core reset falls on it
      - An access phase already open when ``i_rst_n`` falls is held with
@@ -2951,6 +3100,8 @@ outcome. "Busy" means ``STATUS.busy``.
        refused until it ends.
    * - Access in the first TCK cycle after ``i_trst_n`` ends
      - The controller is in Test-Logic-Reset with IDCODE selected and follows
-       TMS from the first edge. The first REGACC capture shows ``done`` = 0,
-       ``met_reset`` = 1. A REGACC launch is performed normally once no
-       acknowledge is outstanding.
+       TMS from the first edge. A REGACC command needs an IR scan and a DR
+       scan first, so its Update-DR comes long after the bridge handshake
+       state has left reset at the second edge. The first REGACC capture
+       shows ``done`` = 0, ``met_reset`` = 1. A REGACC launch is performed
+       normally once no acknowledge is outstanding.

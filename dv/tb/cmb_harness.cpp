@@ -645,7 +645,7 @@ DataWord Harness::rom_read(int rom, uint32_t addr) const {
 // CLOCK STEPPING
 
 void Harness::step() {
-  const uint64_t tck_time = tap_.external_tck ? kNever : next_tck_ps_;
+  const uint64_t tck_time = (tap_.external_tck || tck_held_) ? kNever : next_tck_ps_;
   if (next_clk_ps_ <= tck_time) {
     time_ps_ = next_clk_ps_;
     next_clk_ps_ += clk_period_ps / 2;
@@ -671,6 +671,11 @@ bool Harness::run_until(const std::function<bool()>& predicate, uint64_t max_cyc
     step();
   }
   return true;
+}
+
+void Harness::hold_tck(bool hold) {
+  if (tck_held_ && !hold) next_tck_ps_ = time_ps_ + tck_period_ps / 2;
+  tck_held_ = hold;
 }
 
 void Harness::advance_ps(uint64_t delta) {

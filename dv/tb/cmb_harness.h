@@ -290,6 +290,10 @@ class Harness {
   uint32_t clk_period_ps = 2222;
   uint32_t tck_period_ps = 20000;
 
+  // TCK keeps its level while held, and the TAP BFM shifts nothing. On release
+  // the next TCK edge comes half a period later.
+  void hold_tck(bool hold);
+
   // RESETS
   void reset_all();  // all three resets low together, released, TAP in Run-Test/Idle, power-on load over
   void wait_repair_load();  // polls STATUS until the power-on repair load has ended
@@ -406,6 +410,7 @@ class Harness {
   uint64_t next_tck_ps_ = 0;
   bool clk_high_ = false;
   bool tck_high_ = false;
+  bool tck_held_ = false;
   int listen_fd_ = -1;
 
   void step();  // advances to the next clock edge of either clock

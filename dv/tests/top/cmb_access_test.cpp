@@ -188,6 +188,8 @@ void report_trace(const Tracer& trace, const char* label) {
 }
 
 // Wait states of a read of ID with no other traffic
+bool strobe_refused(const ApbBfm::Transfer& t) { return t.write && t.pstrb != 0xF; }
+
 uint32_t plain_waits(Harness& h) {
   h.apb().wait_idle();
   h.clock(4);
@@ -215,16 +217,17 @@ const ResetPin kRstPin{"i_rst_n", &Harness::set_rst_n, false};
 const ResetPin kPorPin{"i_por_n", &Harness::set_por_n, true};
 
 // CASE 1: APB TIMING WITHOUT OTHER TRAFFIC
-// Every transfer takes the same wait states, at most two, and a write is seen
-// from its o_pready cycle. o_irq is a function of registers only, so it changes
-// in exactly that cycle.
+// Every transfer takes exactly R wait states, and a write is seen from R - 3
+// cycles before its o_pready cycle. o_irq is a function of registers only, so it
+// changes in exactly the cycle the write is seen.
 void test_apb_timing() {
   auto h = make_harness(5101, case_bound(0));
   Tracer trace(*h);
   h->apb().idle_between = 3;
 
   const uint32_t base = plain_waits(*h);
-  check(base <= 2, "uncontended read waited %u cycles", base);
+  check(base == reg_lat(*h), "uncontended read waited %u cycles, R is %llu", base,
+        static_cast<unsigned long long>(reg_lat(*h)));
   note("uncontended transfers take %u wait states", base);
 
   const ApbBfm::Transfer status = trace.run(transfer_of(false, kIrqStatus));
@@ -254,12 +257,14 @@ void test_apb_timing() {
     const ApbBfm::Transfer t = trace.run(item.transfer);
     check(t.slverr == item.error, "%s: o_pslverr %d, expected %d", item.what, t.slverr, item.error);
     check(t.rdata == item.rdata, "%s: o_prdata 0x%x, expected 0x%x", item.what, t.rdata, item.rdata);
-    check(t.waits == base, "%s: %u wait states, uncontended read %u", item.what, t.waits, base);
+    // A write with a bad strobe is never served and completes with one wait state
+    const uint32_t want = strobe_refused(item.transfer) ? 1 : base;
+    check(t.waits == want, "%s: %u wait states, expected %u", item.what, t.waits, want);
     check(t.end_cycle == t.setup_cycle + 1 + t.waits, "%s: o_pready at %llu, setup at %llu", item.what,
           static_cast<unsigned long long>(t.end_cycle), static_cast<unsigned long long>(t.setup_cycle));
   }
 
-  // o_irq from the o_pready cycle of the enabling and the clearing writes
+  // o_irq from the cycle in which the enabling and the clearing writes are seen
   struct Edge {
     ApbBfm::Transfer transfer;
     bool before;
@@ -274,11 +279,12 @@ void test_apb_timing() {
   for (const Edge& item : edges) {
     const ApbBfm::Transfer t = trace.run(item.transfer);
     trace.steps(2);
-    const Sample* last = trace.at(t.end_cycle - 1);
-    const Sample* seen = trace.at(t.end_cycle);
+    const uint64_t accepted = apb_accepted(*h, t);
+    const Sample* last = trace.at(accepted - 1);
+    const Sample* seen = trace.at(accepted);
     check(!t.slverr, "%s refused", item.what);
     check(last && seen && last->irq == item.before && seen->irq == !item.before,
-          "%s: o_irq %d in the cycle before o_pready and %d in the o_pready cycle, expected %d then %d",
+          "%s: o_irq %d in the cycle before the write is seen and %d in that cycle, expected %d then %d",
           item.what, last ? last->irq : -1, seen ? seen->irq : -1, item.before, !item.before);
   }
   check(!h->irq(), "o_irq still high with IRQ_STATUS clear");
@@ -470,8 +476,9 @@ void test_apb_back_to_back() {
     check(t.done && t.slverr == item.error && t.rdata == item.rdata,
           "transfer %zu (%s of 0x%03x): o_pslverr %d o_prdata 0x%x, expected %d and 0x%x", k, kind,
           item.transfer.addr, t.slverr, t.rdata, item.error, item.rdata);
-    check(t.waits == base, "transfer %zu (%s of 0x%03x): %u wait states, uncontended %u", k, kind,
-          item.transfer.addr, t.waits, base);
+    const uint32_t want = strobe_refused(item.transfer) ? 1 : base;
+    check(t.waits == want, "transfer %zu (%s of 0x%03x): %u wait states, expected %u", k, kind,
+          item.transfer.addr, t.waits, want);
     check(k == 0 || t.setup_cycle == previous_end + 1, "transfer %zu: setup at %llu, previous o_pready at %llu", k,
           static_cast<unsigned long long>(t.setup_cycle), static_cast<unsigned long long>(previous_end));
     previous_end = t.end_cycle;
@@ -480,10 +487,12 @@ void test_apb_back_to_back() {
 }
 
 // CASE 4: APB AGAINST TAP REQUESTS
-// Back-to-back APB reads run while the TAP writes the register they read. A
-// transfer that meets the TAP request loses once, so it takes one wait state more
-// than an uncontended one, never more, and the reads switch from the old value to
-// the new one exactly once.
+// Back-to-back APB reads run while the TAP writes the register they read. The
+// register file is free for two cycles between them, and the TAP access that is
+// served there or that meets a read in the same cycle keeps the next read waiting
+// until R cycles after the TAP access. So exactly one read per round waits longer
+// than an uncontended one, by 1 to R cycles, and the reads switch from the old
+// value to the new one exactly once.
 void launch_queued(Harness& h, bool write, uint32_t addr, uint32_t wdata) {
   const uint64_t command = (uint64_t(1) << 43) | (uint64_t(write) << 42) | (uint64_t(addr & 0x3FF) << 32) | wdata;
   TapBfm& tap = h.tap();
@@ -516,14 +525,16 @@ void test_apb_meets_tap() {
     trace.steps(4);
 
     int switches = 0;
+    int held = 0;
     uint32_t last = old_value;
     for (const ApbBfm::Transfer& t : h->apb().results()) {
       if (!t.done) continue;
       check(!t.slverr, "round %u: read refused", round);
-      check(t.waits == base || t.waits == base + 1, "round %u: read with %u wait states, uncontended %u", round,
+      check(t.waits >= base && t.waits <= 2 * base, "round %u: read with %u wait states, uncontended %u", round,
             t.waits, base);
-      check(t.waits <= 2, "round %u: read with %u wait states", round, t.waits);
-      met += t.waits == base + 1;
+      check(t.waits <= 2 * reg_lat(*h), "round %u: read with %u wait states", round, t.waits);
+      met += t.waits > base;
+      held += t.waits > base;
       check(t.rdata == old_value || t.rdata == new_value, "round %u: read 0x%x, written 0x%x then 0x%x", round,
             t.rdata, old_value, new_value);
       switches += t.rdata != last;
@@ -531,12 +542,13 @@ void test_apb_meets_tap() {
     }
     check(switches == 1 && last == new_value, "round %u: reads switched %d times and end at 0x%x", round, switches,
           last);
+    check(held == 1, "round %u: %d reads waited for the TAP write", round, held);
     const RegResult response = TapBfm::decode(poll_response(*h));
     check(response.done && !response.error && !response.met_reset && !response.core_reset && response.rdata == 0,
           "round %u: TAP write response %s", round, response_fields(response.raw).c_str());
   }
   check(met > 0, "no APB transfer met a TAP request in 16 rounds");
-  note("%u APB reads lost the arbitration to the TAP once", met);
+  note("%u APB reads waited for the TAP once", met);
   report_trace(trace, "APB against TAP");
 }
 

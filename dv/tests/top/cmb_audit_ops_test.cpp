@@ -6,6 +6,7 @@
 #include <map>
 #include <memory>
 #include <string>
+#include <tuple>
 #include <type_traits>
 #include <utility>
 #include <vector>
@@ -248,8 +249,9 @@ void test_apb_strobes() {
 // it was accepted. Writes of CHAIN_INST or CHAIN_WORD* aimed at cycles across its
 // rotation are refused while it runs and performed after it, and neither changes
 // the segment written. Behind a CAPTURE or UPDATE the same writes are performed,
-// while commands are refused until its busy time is over. Fuse commands and the
-// retest hand-over never change CHAIN_INST or the window.
+// and so is every command, which then acts on the captured or updated chain.
+// Commands right behind a SHIFT are refused. Fuse commands and the retest
+// hand-over never change CHAIN_INST or the window.
 struct ChainBench {
   std::unique_ptr<Harness> h;
   chain::ChainModel model;
@@ -286,10 +288,11 @@ struct ChainBench {
   }
 };
 
-// Cycle offsets from the REPLACE's PREADY: its start, a sample of the rotation and its end
-std::vector<uint64_t> replace_offsets(uint32_t length) {
+// Cycle offsets from the REPLACE's PREADY: its start from the first offset that a
+// back-to-back write reaches, a sample of the rotation and its end
+std::vector<uint64_t> replace_offsets(uint32_t length, uint64_t first) {
   std::vector<uint64_t> offsets;
-  for (uint64_t d = 1; d <= 8; ++d) offsets.push_back(d);
+  for (uint64_t d = first; d <= first + 7; ++d) offsets.push_back(d);
   for (uint64_t d = 21; d + 8 < length; d += 29) offsets.push_back(d);
   for (uint64_t d = length - 4; d <= chain::rotation_busy(length) + 8; d += 2) offsets.push_back(d);
   return offsets;
@@ -299,7 +302,7 @@ void sweep_replace(ChainBench& bench, uint64_t lead) {
   Harness& h = *bench.h;
   const int n = h.num_inst();
   const uint32_t length = chain_length(h);
-  const std::vector<uint64_t> offsets = replace_offsets(length);
+  const std::vector<uint64_t> offsets = replace_offsets(length, apb_back_to_back(h));
   uint64_t last_refused = 0;
   uint64_t first_performed = UINT64_MAX;
   for (size_t k = 0; k < offsets.size(); ++k) {
@@ -363,14 +366,25 @@ void short_commands(ChainBench& bench) {
   Harness& h = *bench.h;
   const int n = h.num_inst();
   const uint32_t length = chain_length(h);
-  const std::vector<RaVerdict> none(n, RaVerdict::kNotRun);
-  const std::vector<RepairWord> zero(n);
 
-  // A START that got through would run this short program
+  // Analysis that a CAPTURE takes its words from
+  bool analysis = false;
+  std::vector<RaVerdict> latest(n, RaVerdict::kNotRun);
+  std::vector<RepairWord> merged(n);
+  auto perform = [&](uint32_t command) {
+    if (command == kCapture) bench.model.capture(analysis, latest, merged);
+    if (command == kChainUpdate) bench.model.update();
+  };
+
+  // A START that got through runs this short program
   const RunConfig config = make_config(h, mode_of(kSrcUcode), 1u << 3, write_read());
   load_program(h, config);
   write_ok(h, Master::kApb, kInstSel, config.inst_sel);
   write_ok(h, Master::kApb, kMode, config.mode);
+  const Target commands[] = {{kChainCtrl, kChainShift, "SHIFT"},
+                             {kChainCtrl, kChainReplace, "REPLACE"},
+                             {kCtrl, kStart, "START"},
+                             {kFuseCmd, kCmdRead, "fuse READ"}};
   for (const uint32_t command : {kCapture, kChainUpdate}) {
     const char* name = chain_command_name(command);
     bench.expect_segment(2, std::string("SHIFT ahead of ") + name);
@@ -380,8 +394,7 @@ void short_commands(ChainBench& bench) {
     check(served(writes[0]) && served(writes[1]) && served(writes[2]),
           "%s followed by CHAIN_INST and CHAIN_WORD1 writes: accepted %d %d %d", name, served(writes[0]),
           served(writes[1]), served(writes[2]));
-    if (command == kCapture) bench.model.capture(false, none, zero);
-    if (command == kChainUpdate) bench.model.update();
+    perform(command);
     bench.model.write_inst(4);
     std::array<uint32_t, 3> words = words_of(bench.model.window());
     words[1] = words_of(stray)[1];
@@ -391,25 +404,117 @@ void short_commands(ChainBench& bench) {
     bench.expect_applied(std::string("writes right behind ") + name);
 
     // Commands right behind it
-    const Target commands[] = {{kChainCtrl, kChainShift, "SHIFT"},
-                               {kChainCtrl, kChainReplace, "REPLACE"},
-                               {kCtrl, kStart, "START"},
-                               {kFuseCmd, kCmdRead, "fuse READ"}};
+    // Back-to-back APB accesses are performed R + 2 cycles apart, which is past the
+    // four busy cycles of CAPTURE and UPDATE, so each command finds the chain idle and
+    // acts on what the CAPTURE or UPDATE left
     for (const Target& follow : commands) {
+      const std::string when = std::string(follow.name) + " right behind " + name;
+      std::vector<MemModel> copies = snapshot(h);
+      const uint64_t senses = h.fuse().sense_reads;
       const std::vector<ApbBfm::Transfer> pair = behind(h, command, {{true, follow.addr, follow.data}});
-      check(served(pair[0]) && rejected(pair[1]), "%s right behind %s: accepted %d, refused %d", follow.name, name,
-            served(pair[0]), rejected(pair[1]));
-      if (command == kCapture) bench.model.capture(false, none, zero);
-      if (command == kChainUpdate) bench.model.update();
-      if (!rejected(pair[1])) {
-        wait_run_end(h, 20000);
-        fuse_quiet(h, 20000);
+      check(served(pair[0]) && served(pair[1]), "%s: accepted %d %d", when.c_str(), served(pair[0]),
+            served(pair[1]));
+      perform(command);
+      if (follow.addr == kChainCtrl && follow.data == kChainShift) bench.model.shift();
+      if (follow.addr == kChainCtrl && follow.data == kChainReplace) bench.model.replace();
+      if (follow.addr == kCtrl) {
+        const PassPrediction pass = predict_pass(h, copies, config, bench.model.applied());
+        check(wait_run_end(h, 20000), "%s: the run did not end", when.c_str());
+        check(analysis_valid(h, 20000), "%s: RA_STATUS.valid did not rise", when.c_str());
+        const uint32_t status = read_ok(h, Master::kApb, kStatus);
+        check((status & (kStDone | kStError | kStAborted)) == kStDone, "%s: STATUS 0x%08x", when.c_str(), status);
+        const uint32_t verdict = verdict_field(read_ok(h, Master::kApb, kRaVerdictLo), 3);
+        check(verdict == static_cast<uint32_t>(pass.verdict[3]), "%s: verdict of instance 3 %u, expected %u",
+              when.c_str(), verdict, static_cast<uint32_t>(pass.verdict[3]));
+        analysis = true;
+        latest = pass.verdict;
+        merged = pass.word;
+      }
+      if (follow.addr == kFuseCmd) {
+        check(fuse_quiet(h, 20000), "%s: the READ did not end", when.c_str());
+        const uint32_t status = read_ok(h, Master::kApb, kFuseStatus);
+        check(h.fuse().sense_reads == senses + 1 && result_of(status) == kResOk,
+              "%s: %llu words sensed, result %u", when.c_str(),
+              static_cast<unsigned long long>(h.fuse().sense_reads - senses), result_of(status));
       }
       poll_chain_idle(h, 4 * chain::rotation_busy(length));
+      bench.expect_registers(when);
+      bench.expect_applied(when);
     }
-    bench.expect_registers(std::string("commands right behind ") + name);
-    bench.expect_applied(std::string("commands right behind ") + name);
   }
+
+  // Commands right behind a SHIFT
+  // The rotation still runs when the next access is performed, so these reach the
+  // busy chain that CAPTURE and UPDATE no longer hold long enough
+  const std::shared_ptr<Activity> seen = watch_activity(h);
+  for (const Target& follow : commands) {
+    const std::string when = std::string(follow.name) + " right behind SHIFT";
+    const uint64_t senses = h.fuse().sense_reads;
+    const std::vector<ApbBfm::Transfer> pair = behind(h, kChainShift, {{true, follow.addr, follow.data}});
+    check(served(pair[0]) && rejected(pair[1]), "%s: accepted %d, refused %d", when.c_str(), served(pair[0]),
+          rejected(pair[1]));
+    bench.model.shift();
+    poll_chain_idle(h, 4 * chain::rotation_busy(length));
+    check(h.fuse().sense_reads == senses, "%s: the fuse macro was sensed", when.c_str());
+    bench.expect_registers(when);
+  }
+  expect_quiet(*seen, "commands right behind SHIFT");
+  bench.expect_applied("commands right behind SHIFT");
+
+  // Commands from APB served R cycles behind a TAP CAPTURE or UPDATE
+  // An APB read ahead of the command holds the register file while the TAP access
+  // arrives, so the TAP is served next and the command exactly R cycles after it. A
+  // START or fuse READ is then judged against the last busy cycle of the chain.
+  const uint64_t spacing = apb_back_to_back(h);
+  auto tap_between = [&](uint32_t tap_addr, uint32_t tap_data, uint64_t delay, const ApbBfm::Transfer& item) {
+    h.tap().launch_parked(true, tap_addr, tap_data);
+    h.tap().unpark();
+    h.clock(delay);
+    const size_t ahead = h.apb().post({false, kId});
+    const size_t index = h.apb().post(item);
+    h.apb().wait_idle();
+    const RegResult tap = TapBfm::decode(poll_response(h));
+    const ApbBfm::Transfer follow = h.apb().results()[index];
+    const bool between = follow.end_cycle - h.apb().results()[ahead].end_cycle > spacing;
+    return std::make_tuple(tap, follow, between);
+  };
+  std::vector<uint64_t> delays;
+  for (uint64_t delay = 0; delay < 40; ++delay) {
+    const auto [tap, follow, between] = tap_between(kIrqEn, 0, delay, {false, kId});
+    check(tap.ok() && served(follow), "TAP IRQ_EN write %llu cycles ahead of an APB read pair: %s",
+          static_cast<unsigned long long>(delay), response_text(tap).c_str());
+    if (between) delays.push_back(delay);
+  }
+  check(!delays.empty(), "no APB delay puts the TAP access between two APB reads");
+  if (delays.empty()) return;
+  const uint64_t delay = delays[delays.size() / 2];
+  note("TAP access served between the APB pair for %zu delays from %llu, %llu used", delays.size(),
+       static_cast<unsigned long long>(delays.front()), static_cast<unsigned long long>(delay));
+
+  const std::shared_ptr<Activity> cross = watch_activity(h);
+  for (const uint32_t command : {kCapture, kChainUpdate}) {
+    for (const Target& follow : commands) {
+      const std::string when = std::string("APB ") + follow.name + " R cycles behind a TAP " +
+                               chain_command_name(command);
+      const uint64_t senses = h.fuse().sense_reads;
+      const auto [tap, item, between] = tap_between(kChainCtrl, command, delay, {true, follow.addr, follow.data});
+      check(tap.ok() && between, "%s: TAP %s, served between the APB pair %d", when.c_str(),
+            response_text(tap).c_str(), between);
+      perform(command);
+      const bool chain_command = follow.addr == kChainCtrl;
+      check(chain_command ? served(item) : rejected(item), "%s: accepted %d, refused %d", when.c_str(), served(item),
+            rejected(item));
+      if (chain_command && follow.data == kChainShift) bench.model.shift();
+      if (chain_command && follow.data == kChainReplace) bench.model.replace();
+      poll_chain_idle(h, 4 * chain::rotation_busy(length));
+      check(h.fuse().sense_reads == senses, "%s: the fuse macro was sensed", when.c_str());
+      bench.expect_registers(when);
+      bench.expect_applied(when);
+    }
+  }
+  check(cross->busy == 0 && cross->fuse == 0, "APB commands behind a TAP CAPTURE or UPDATE: %llu cycles busy, %llu "
+        "with a fuse strobe", static_cast<unsigned long long>(cross->busy),
+        static_cast<unsigned long long>(cross->fuse));
 }
 
 // PROGRAM of `records` records: a scan like a load, then every word read before and
@@ -485,7 +590,7 @@ void test_replace_meets_writes() {
   Harness& h = *bench.h;
   const int n = h.num_inst();
   const uint32_t length = chain_length(h);
-  const uint64_t rotations = 3 * replace_offsets(length).size() + 3 * n + 20;
+  const uint64_t rotations = 3 * replace_offsets(length, apb_back_to_back(h)).size() + 3 * n + 20;
   arm(h, case_bound(rotations * chain::rotation_busy(length) + 4 * fuse::attempt_cycles(1, 1, length) +
                     march_cm_bound(h, 1u << 3)));
 
@@ -1342,8 +1447,9 @@ void test_trst_holds_tap() {
 // CTRL acts on bits 2:0, CHAIN_CTRL and FUSE_CMD on bits 3:0. A write with more
 // than one of those bits set is refused and changes nothing. The other bits are
 // ignored, so one command bit acts whatever else is set, and none does nothing.
-// A status read posted right behind each write is served while any command it
-// started is still busy.
+// A status read posted right behind each write sees a rotation, a run or a fuse
+// command still busy. CAPTURE and UPDATE are busy for fewer cycles than two
+// accesses lie apart, so the read right behind sees them finished.
 struct Probe {
   ApbBfm::Transfer write;
   ApbBfm::Transfer status;
@@ -1367,6 +1473,15 @@ void expect_no_command(Harness& h, uint32_t addr, const std::vector<uint32_t>& v
           "%s 0x%08x: %s expected, PSLVERR %d, status 0x%x right behind, 0x%x before", name, value,
           accepted ? "accepted" : "refused", seen.write.slverr, seen.status.rdata, before);
   }
+}
+
+// Accepted over APB and seen finished right behind
+void expect_finished(Harness& h, uint32_t addr, uint32_t value, uint32_t status_addr, uint32_t want,
+                     const char* name) {
+  const Probe seen = probe(h, addr, value, status_addr);
+  check(served(seen.write) && served(seen.status) && seen.status.rdata == want,
+        "%s 0x%08x: PSLVERR %d, status 0x%x right behind, 0x%x expected", name, value, seen.write.slverr,
+        seen.status.rdata, want);
 }
 
 // Accepted over APB and seen busy right behind
@@ -1396,9 +1511,9 @@ void chain_bits(ChainBench& bench) {
   check(h.tap().reg_access(true, kChainCtrl, 0x70u).ok(), "CHAIN_CTRL 0x70 via TAP refused");
   bench.expect_registers("CHAIN_CTRL writes with no single command bit");
 
-  expect_command(h, kChainCtrl, 0xFFFFFFF1u, kChainStatus, kChainBusy, "CAPTURE");
-  poll_chain_idle(h, 4 * chain::kCaptureBusy);
   bench.model.capture(false, none, zero);
+  expect_finished(h, kChainCtrl, 0xFFFFFFF1u, kChainStatus, bench.model.status(), "CAPTURE");
+  poll_chain_idle(h, 4 * chain::kCaptureBusy);
   bench.expect_registers("CAPTURE written as 0xFFFFFFF1");
 
   const RepairWord word = random_repair(h.shape(5), bench.rng);
@@ -1429,9 +1544,9 @@ void chain_bits(ChainBench& bench) {
   bench.expect_registers("two command bits after the REPLACE");
   bench.expect_applied("two command bits after the REPLACE");
 
-  expect_command(h, kChainCtrl, 0xFFFFFFF4u, kChainStatus, kChainBusy, "UPDATE");
-  poll_chain_idle(h, 4 * chain::kUpdateBusy);
   check(bench.model.update(), "model: UPDATE refused");
+  expect_finished(h, kChainCtrl, 0xFFFFFFF4u, kChainStatus, bench.model.status(), "UPDATE");
+  poll_chain_idle(h, 4 * chain::kUpdateBusy);
   bench.expect_registers("UPDATE written as 0xFFFFFFF4");
   bench.expect_applied("UPDATE written as 0xFFFFFFF4");
 }
@@ -1455,9 +1570,13 @@ void fuse_bits(ChainBench& bench) {
   check(h.fuse().sense_reads == senses, "the fuse macro was sensed after FUSE_CMD writes with no single command");
 
   // READ of word 1
+  // The sense strobe is stretched so that the READ still runs when the read right
+  // behind it is performed, six cycles after the READ is accepted
   write_ok(h, Master::kApb, kFuseAddr, 1);
+  set_fuse_timing(h, 20, 2, 0);
   expect_command(h, kFuseCmd, 0xFFFFFFF8u, kFuseStatus, kFsBusy, "READ");
   check(fuse_quiet(h, 2000), "READ written as 0xFFFFFFF8 did not end");
+  set_fuse_timing(h, 1, 2, 0);
   const uint32_t rdata = read_ok(h, Master::kApb, kFuseRdata);
   const uint32_t status = read_ok(h, Master::kApb, kFuseStatus);
   check(rdata == static_cast<uint32_t>(image.raw[1]) && result_of(status) == kResOk,

@@ -137,6 +137,12 @@ class Bench {
   // APB write, returns the cycle in which PREADY was sampled, or 0 when refused
   uint64_t apb_write_at(uint32_t addr, uint32_t data) { return apb_write_cycle(*h, addr, data); }
 
+  // APB write, returns the cycle from which it is seen, or 0 when refused
+  uint64_t apb_seen_at(uint32_t addr, uint32_t data) {
+    const uint64_t pready = apb_write_cycle(*h, addr, data);
+    return pready == 0 ? 0 : pready - reg_lat(*h) + kAcceptLat;
+  }
+
   std::vector<RepairWord> applied() const { return applied_words(*h); }
 
   void check_applied(const std::vector<RepairWord>& expected, const std::string& when) {
@@ -439,7 +445,7 @@ void test_retest_abort_in_wait() {
   const uint64_t start = bench.busy_rise;
   check(h.cycle() < start + target - 3, "START too late for the aim");
   bench.clock_to(start + target - 3);
-  const uint64_t abort_at = bench.apb_write_at(kCtrl, kAbort);
+  const uint64_t abort_at = bench.apb_seen_at(kCtrl, kAbort);
   check(abort_at != 0, "ABORT refused");
   const uint64_t abort_offset = abort_at - start;
   note("ABORT accepted at S + %llu", (unsigned long long)abort_offset);
@@ -1139,7 +1145,7 @@ void aborted_run(Bench& bench, uint32_t sel, uint32_t budget, const AbortPoint& 
   const uint64_t start = bench.busy_rise;
   check(h.cycle() + 3 < start + point.aim, "%s: START too late for the aim", text);
   bench.clock_to(start + point.aim - 3);
-  const uint64_t abort_at = bench.apb_write_at(kCtrl, kAbort);
+  const uint64_t abort_at = bench.apb_seen_at(kCtrl, kAbort);
   check(abort_at != 0, "%s: ABORT refused", text);
   const uint32_t verdicts_at_abort = bench.rd(kRaVerdictLo);
   check(bench.wait_done(20000), "%s: aborted run did not end", text);

@@ -246,10 +246,13 @@ void test_mode_window() {
 }
 
 // STATUS AT START
-// Reads served right after the START see the previous run's results cleared.
+// Reads served right after the START see the previous run's results cleared,
+// FAIL_COUNT among them, because the START clears every result register before
+// any later access is performed.
 struct StartView {
   ApbBfm::Transfer start;
   std::map<uint32_t, ApbBfm::Transfer> reads;
+  std::map<uint32_t, ApbBfm::Transfer> early_counts;  // FAIL_COUNT right behind the early reads
   ApbBfm::Transfer status;
   bool busy_pin = false;
   bool done_pin = true;
@@ -261,16 +264,22 @@ StartView start_and_read(Harness& h) {
                                        kLogOverflow};
   StartView view;
   std::vector<std::pair<uint32_t, size_t>> posted;
+  std::vector<std::pair<uint32_t, size_t>> counts;
   const size_t start = h.apb().post(apb_transfer(true, kCtrl, kStart));
   for (const uint32_t addr : early) posted.emplace_back(addr, h.apb().post(apb_transfer(false, addr)));
+  for (int i = 0; i < h.num_inst(); ++i) {
+    const uint32_t addr = kFailCount + static_cast<uint32_t>(i);
+    counts.emplace_back(addr, h.apb().post(apb_transfer(false, addr)));
+  }
   h.apb().wait_idle();
   view.start = h.apb().results()[start];
   for (const auto& [addr, index] : posted) view.reads[addr] = h.apb().results()[index];
+  for (const auto& [addr, index] : counts) view.early_counts[addr] = h.apb().results()[index];
   view.status = view.reads[kStatus];
   view.busy_pin = h.busy();
   view.done_pin = h.done();
 
-  // FAIL_COUNT clears within 16 cycles
+  // FAIL_COUNT again 20 cycles on
   h.run_until([&] { return h.cycle() >= view.start.end_cycle + 20; }, 100);
   for (int i = 0; i < h.num_inst(); ++i) {
     const uint32_t addr = kFailCount + static_cast<uint32_t>(i);
@@ -304,6 +313,9 @@ void check_cleared(Harness& h, const StartView& view, const char* when) {
   for (int i = 0; i < h.num_inst(); ++i) {
     const uint32_t addr = kFailCount + static_cast<uint32_t>(i);
     check(value(addr) == 0, "%s: FAIL_COUNT[%d] %u 20 cycles after START", when, i, value(addr));
+    const auto early = view.early_counts.find(addr);
+    const uint32_t first = early == view.early_counts.end() ? 0xFFFFFFFFu : early->second.rdata;
+    check(first == 0, "%s: FAIL_COUNT[%d] %u in a read served right behind the START", when, i, first);
   }
 }
 
@@ -479,10 +491,12 @@ void sweep_clear(Harness& h, const Sweep& sweep, const char* name) {
     h.apb().wait_idle();
     const uint64_t command = h.apb().results()[index].end_cycle;
     const uint64_t target = command + delay + offset;
-    h.run_until([&] { return h.cycle() + 2 >= target; }, delay + 10);
+    // A clear posted now is seen apb_lead - R + kAcceptLat cycles later
+    const uint64_t seen_lead = apb_lead(h) - reg_lat(h) + kAcceptLat;
+    h.run_until([&] { return h.cycle() + seen_lead - 2 >= target; }, delay + 10);
     const size_t clear = h.apb().post(apb_transfer(true, kIrqStatus, sweep.bit));
     h.apb().wait_idle();
-    const uint64_t cleared = h.apb().results()[clear].end_cycle;
+    const uint64_t cleared = apb_accepted(h, h.apb().results()[clear]);
     check(h.run_until(sweep.finished, 20000), "%s: command did not finish", name);
     h.clock(10);
     watching = false;
@@ -640,19 +654,22 @@ void watch_strobes(Harness& h, StrobeLog& log) {
   });
 }
 
+// Cycles from the command seen to the cycle of the first FUSE_STATUS read with busy
+// 0, so at most the busy time plus the back-to-back distance of the polls
 uint64_t fuse_command(Harness& h, uint32_t command, uint32_t* status) {
   const ApbBfm::Transfer write = apb_now(h, true, kFuseCmd, command);
   check(accepted(write), "FUSE_CMD 0x%x refused", command);
-  uint64_t idle = write.end_cycle;
+  const uint64_t seen = apb_accepted(h, write);
+  uint64_t idle = seen;
   for (int poll = 0; poll < 200000; ++poll) {
     const ApbBfm::Transfer read = apb_now(h, false, kFuseStatus);
     if (!(read.rdata & kFsBusy)) {
-      idle = read.end_cycle;
+      idle = apb_performed(h, read);
       *status = read.rdata;
       break;
     }
   }
-  return idle - write.end_cycle;
+  return idle - seen;
 }
 
 void test_fuse_sense_zero() {
@@ -694,7 +711,7 @@ void test_fuse_sense_zero() {
     check(fuse_result(status) == kResultOk && (status & kFsApplied) && !(status & (kFsCorrupt | kFsBlank)) &&
               fuse_attempts(status) == 1,
           "FUSE_SENSE %u: FUSE_STATUS 0x%04x after LOAD", sense, status);
-    check(busy[sense] <= bound + 4, "FUSE_SENSE %u: LOAD busy %llu cycles, bound %llu", sense,
+    check(busy[sense] <= bound + apb_back_to_back(*h), "FUSE_SENSE %u: LOAD busy %llu cycles, bound %llu", sense,
           static_cast<unsigned long long>(busy[sense]), static_cast<unsigned long long>(bound));
     for (int i = 0; i < h->num_inst(); ++i) {
       const RepairWord want = model.applied[i];
@@ -705,7 +722,8 @@ void test_fuse_sense_zero() {
     check(h->fuse().violations == 0, "FUSE_SENSE %u: %llu port violations", sense,
           static_cast<unsigned long long>(h->fuse().violations));
   }
-  check(busy[0] + 3 >= busy[1] && busy[1] + 3 >= busy[0] && strobes[0] == strobes[1],
+  const uint64_t spacing = apb_back_to_back(*h);  // of the polls
+  check(busy[0] + spacing >= busy[1] && busy[1] + spacing >= busy[0] && strobes[0] == strobes[1],
         "LOAD with FUSE_SENSE 0 took %llu cycles and %zu strobes, with 1 %llu and %zu",
         static_cast<unsigned long long>(busy[0]), strobes[0], static_cast<unsigned long long>(busy[1]), strobes[1]);
 
@@ -735,7 +753,7 @@ void test_fuse_sense_zero() {
   write_ok(*h, Master::kApb, kFuseCmd, kCmdLoad);
   h->run_until([&] { return log.strobes.size() >= 20 && log.high; }, 5000);
   const ApbBfm::Transfer change = apb_now(*h, true, kFuseSense, 3);
-  written = change.end_cycle;
+  written = apb_accepted(*h, change);
   check(wait_fuse_idle(*h, 20000), "LOAD did not end");
   log.on_start = nullptr;
   int old_length = 0;
@@ -745,15 +763,15 @@ void test_fuse_sense_zero() {
     if (strobe.start < change.setup_cycle) {
       check(strobe.length == 8, "strobe in flight at the FUSE_SENSE write is %u cycles, expected 8", strobe.length);
       ++old_length;
-    } else if (strobe.start > change.end_cycle) {
+    } else if (strobe.start > written) {
       if (strobe.length != 3 && ++new_length <= 3) {
-        check(false, "strobe at +%llu after the FUSE_SENSE write is %u cycles, expected 3",
-              static_cast<unsigned long long>(strobe.start - change.end_cycle), strobe.length);
+        check(false, "strobe at +%llu after the FUSE_SENSE write is seen is %u cycles, expected 3",
+              static_cast<unsigned long long>(strobe.start - written), strobe.length);
       }
     }
   }
   const size_t later = static_cast<size_t>(std::count_if(log.strobes.begin(), log.strobes.end(),
-                                                         [&](const Strobe& strobe) { return strobe.start > change.end_cycle; }));
+                                                         [&](const Strobe& strobe) { return strobe.start > written; }));
   check(old_length == 1 && later > 200, "%d strobes in flight at the write, %zu after it", old_length, later);
   const uint32_t after = read_ok(*h, Master::kApb, kFuseStatus);
   check(fuse_result(after) == kResultOk && (after & kFsBlank), "blank LOAD across the FUSE_SENSE change: 0x%04x",

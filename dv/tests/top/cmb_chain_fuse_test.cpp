@@ -105,6 +105,12 @@ class Bench {
   // APB write, the cycle in which PREADY was sampled, or 0 when refused
   uint64_t write_at(uint32_t addr, uint32_t data) { return apb_write_cycle(*h, addr, data); }
 
+  // APB write, the cycle from which it is seen, or 0 when refused
+  uint64_t seen_at(uint32_t addr, uint32_t data) {
+    const uint64_t pready = write_at(addr, data);
+    return pready == 0 ? 0 : pready - reg_lat(*h) + kAcceptLat;
+  }
+
   void timing(uint32_t sense, uint32_t pulse, uint32_t retry) {
     set_fuse_timing(*h, sense, pulse, retry);
     sense_ = sense;
@@ -213,7 +219,7 @@ class Bench {
     // on o_irq while IRQ_EN.fuse is set
     wr(kIrqStatus, kIrqFuse);
     wr(kIrqEn, kIrqFuse);
-    const uint64_t accepted = write_at(kFuseCmd, kCmdLoad);
+    const uint64_t accepted = seen_at(kFuseCmd, kCmdLoad);
     check(accepted != 0, "%s: LOAD refused", label.c_str());
     check(h->run_until([this] { return h->irq(); }, 4000000), "%s: LOAD did not end", label.c_str());
     const uint64_t busy = h->cycle() - accepted - 1;
@@ -1401,8 +1407,11 @@ void test_tap_reset_load_program() {
 
 // ABORT IN THE RETEST HAND-OVER
 
-// An APB write posted right after an edge ends with PREADY this many edges later
-constexpr uint64_t kApbLead = 4;
+// An APB transfer posted right after an edge, with nothing in its way, has its
+// setup phase one edge later and is served in the cycle after that. It is
+// performed and seen these many cycles after the post.
+constexpr uint64_t kPerformLead = 3 + kPerformLat;
+constexpr uint64_t kAcceptLead = 3 + kAcceptLat;
 
 // Stage a retest run reached when its ABORT was accepted
 enum Stage { kNoCapture, kCaptured, kApplied, kRetestStarted };
@@ -1469,7 +1478,7 @@ class HandOver {
     restore("reference run");
     trace->cycles.clear();
     const size_t changes = bench.changes.size();
-    const uint64_t start = bench.write_at(kCtrl, kStart);
+    const uint64_t start = bench.seen_at(kCtrl, kStart);
     check(start != 0, "reference START refused");
     check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "reference run did not end");
     const auto gap = hand_over_gap(*trace, start);
@@ -1512,7 +1521,7 @@ class HandOver {
   RetestPrediction r;
   std::vector<RepairWord> captured;
   uint64_t bound = 0;
-  uint64_t test_end = 0;      // last access of the test pass, cycles after the START write
+  uint64_t test_end = 0;      // last access of the test pass, cycles after START is accepted
   uint64_t update_at = 0;     // o_mem_repair change
   uint64_t retest_start = 0;  // first access of the retest pass
 
@@ -1660,23 +1669,24 @@ uint64_t check_run_pins(const PinTrace& pins, uint64_t start, uint32_t sel, cons
 
 // ABORT SWEEP OVER THE HAND-OVER
 
-// A run without ABORT with one read served `served` cycles after the START write,
-// its PREADY one cycle later
+// A run without ABORT with one read performed `served` cycles after START is
+// accepted. It returns the value of that cycle.
 uint32_t read_in_run(Bench& bench, HandOver& hand, uint32_t addr, uint64_t served, const std::string& when) {
   Harness& h = *bench.h;
   const char* text = when.c_str();
   bench.arm(case_bound(hand.bound + fuse::load_cycles(hand.old_model, 1, 0, bench.chain_len)));
   hand.restore(when);
-  const uint64_t start = bench.write_at(kCtrl, kStart);
+  const uint64_t start = bench.seen_at(kCtrl, kStart);
   check(start != 0, "%s: START refused", text);
-  h.clock(served + 1 - kApbLead);
+  h.clock(start + served - kPerformLead - h.cycle());
   const size_t index = h.apb().post({false, addr});
   h.apb().wait_idle();
   const ApbBfm::Transfer read = h.apb().results()[index];
-  check(read.done && !read.slverr && read.end_cycle == start + served + 1,
-        "%s: read ended %lld cycles after START, not %llu", text,
-        static_cast<long long>(read.end_cycle) - static_cast<long long>(start),
-        static_cast<unsigned long long>(served + 1));
+  const uint64_t performed = apb_performed(h, read);
+  check(read.done && !read.slverr && performed == start + served,
+        "%s: read performed %lld cycles after START, not %llu", text,
+        static_cast<long long>(performed) - static_cast<long long>(start),
+        static_cast<unsigned long long>(served));
   check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * hand.bound), "%s: no done", text);
   bench.wait_chain_idle();
   return read.rdata;
@@ -1688,8 +1698,8 @@ bool open_ra_status_before_valid(uint32_t value) { return value == 0 || value ==
 // A field that an earlier ABORT left readable stays readable
 bool open_verdict_before_valid(uint32_t field, bool readable_before) { return field == 3u && !readable_before; }
 
-// Cycles counted from the START write: v, the first read of RA_STATUS.valid at 1,
-// and the capture c = v + 2
+// Cycles counted from the cycle in which START is accepted: v, the first read of
+// RA_STATUS.valid at 1, and the capture c = v + 2
 struct HandOverCycles {
   uint64_t valid = 0;
   uint64_t capture = 0;
@@ -1780,7 +1790,7 @@ void test_retest_abort_sweep() {
   bench.wr(kIrqEn, kIrqRun);
   pins.arm(h.cycle());
   const size_t reference_from = bench.changes.size();
-  const uint64_t reference_start = bench.write_at(kCtrl, kStart);
+  const uint64_t reference_start = bench.seen_at(kCtrl, kStart);
   check(reference_start != 0, "pin reference run: START refused");
   check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "pin reference run: no done");
   bench.wait_chain_idle();
@@ -1907,11 +1917,11 @@ void test_retest_abort_sweep() {
     pins.arm(h.cycle());
     const size_t from = bench.changes.size();
     const uint64_t rises = bench.done_rises;
-    const uint64_t accepted = bench.write_at(kCtrl, kStart);
+    const uint64_t accepted = bench.seen_at(kCtrl, kStart);
     check(accepted != 0, "%s: START refused", text);
-    h.clock(offset - kApbLead);
-    const uint64_t abort_at = bench.write_at(kCtrl, kAbort);
-    check(abort_at == accepted + offset, "%s: the ABORT write ended %lld cycles after START", text,
+    h.clock(accepted + offset - kAcceptLead - h.cycle());
+    const uint64_t abort_at = bench.seen_at(kCtrl, kAbort);
+    check(abort_at == accepted + offset, "%s: the ABORT write was accepted %lld cycles after START", text,
           static_cast<long long>(abort_at) - static_cast<long long>(accepted));
     check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * bound), "%s: no done", text);
     bench.wait_chain_idle();
@@ -1920,7 +1930,7 @@ void test_retest_abort_sweep() {
 
     // ABORT met a busy run, so it is taken
     check(pins.at(abort_at - 1).busy && pins.at(abort_at).busy,
-          "%s: o_busy %d when the ABORT was served and %d when it was accepted", text,
+          "%s: o_busy %d when the ABORT was performed and %d when it was accepted", text,
           pins.at(abort_at - 1).busy, pins.at(abort_at).busy);
     const uint64_t done = check_run_pins(pins, accepted, sel, when);
     check(bench.done_rises - rises == 1, "%s: o_done rose %llu times", text,
@@ -2077,9 +2087,9 @@ void test_retest_reset_sweep() {
     hand.restore(when);
     const size_t from = bench.changes.size();
     const uint64_t rises = bench.done_rises;
-    const uint64_t accepted = bench.write_at(kCtrl, kStart);
+    const uint64_t accepted = bench.seen_at(kCtrl, kStart);
     check(accepted != 0, "%s: START refused", when.c_str());
-    h.clock(offset);
+    h.clock(accepted + offset - h.cycle());
     const FirstAccess first = core_reset_with_access(h);
     check_first_access(h, first, when);
     h.apb().clear_results();

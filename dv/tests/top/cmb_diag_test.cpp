@@ -296,13 +296,24 @@ void compare_log(const LogRegs& log, const RunResult& seen, const LogPrediction&
 // STOPPED TIME
 // Every memory must see the same operations in the stopped run as in the straight run.
 // The stops may only delay them: an access that follows m stops is delayed by the same
-// f(m) cycles in every instance, f(0) is 0, and the delay that stops add encloses their
-// STATUS.stopped windows (o_irq rise to RESUME). Stopped time is f of all stops.
-// Done may come later still by up to one cycle per record logged after the last stop,
-// because done waits for the log and count mode counts a whole slot's fails in one
-// cycle. RUN_CYCLES minus the stopped time and that tail must equal the straight run's.
-void check_replay_timing(const Trace& straight, const Trace& stopped, uint32_t straight_cycles,
-                         uint32_t stopped_cycles, const HostRun& run, bool resume_exact, const char* label) {
+// f(m) cycles in every instance, f(0) is 0, and stopped time is f of all stops.
+//
+// A stop whose Nth record is decided in cycle d issues its last slot in d + 2, and the
+// RESUME served in s issues the next one in s + 6, so the stop adds s + 3 - d cycles.
+// STATUS.stopped rises DRAIN + 1 cycles after the stop hold of d + 1 at the earliest and
+// o_irq follows one cycle later, so each stop adds at least s - irq + DRAIN + 6 cycles,
+// DRAIN = FABRIC_LAT + 12.
+//
+// Done may come later than the accesses by a tail. After the last RESUME the stopped run
+// logs its last records one decision each, and each lands record_lat() + 1 cycles after
+// its decision. The straight run decides the same fails one by one while its log has
+// room, and it then counts a slot's fails with one pop, which has left the wrappers
+// FABRIC_LAT + 1 cycles after the decision. With C of those records counted in the
+// straight run, the tail is therefore 0 when C is 0 and at most C - 1 + FABRIC_LAT + 1
+// otherwise. RUN_CYCLES minus the stopped time and the tail must equal the straight run's.
+void check_replay_timing(const Harness& h, const Trace& straight, const Trace& stopped, uint32_t straight_cycles,
+                         uint32_t stopped_cycles, uint32_t straight_counted, const HostRun& run, bool resume_exact,
+                         const char* label) {
   const uint32_t stops = run.stops;
   if (stopped.irq_rise.size() < stops || run.resume_end.size() < stops) {
     check(false, "%s: %zu o_irq rises for %u stops", label, stopped.irq_rise.size(), stops);
@@ -347,28 +358,32 @@ void check_replay_timing(const Trace& straight, const Trace& stopped, uint32_t s
   const int64_t done_delay = static_cast<int64_t>(stopped.done_rise - stopped.busy_rise) -
                              static_cast<int64_t>(straight.done_rise - straight.busy_rise);
 
-  // Delays grow across stops and cover the stopped windows. A last stop after the last
+  // Delays grow across stops by at least their stop time. A last stop after the last
   // access is measured at done.
-  int64_t window = 0;
+  const int64_t drain = h.fabric_lat() + 12;
+  const int64_t response = static_cast<int64_t>(reg_lat(h));
+  int64_t least = 0;
   uint32_t last = 0;
   for (uint32_t m = 1; m <= stops; ++m) {
-    // PREADY may follow the cycle that served the RESUME
-    window += std::max<int64_t>(0, static_cast<int64_t>(run.resume_end[m - 1]) -
-                                       static_cast<int64_t>(stopped.irq_rise[m - 1]) - 1);
+    const int64_t served = static_cast<int64_t>(run.resume_end[m - 1]) - response;
+    least += served - static_cast<int64_t>(stopped.irq_rise[m - 1]) + drain + 6;
     if (m == stops && f[m] == INT64_MIN) f[m] = done_delay;
     if (f[m] == INT64_MIN) continue;
     const int64_t added = f[m] - f[last];
-    check(added > 0 && (!resume_exact || added >= window),
-          "%s: stops %u to %u add %lld cycles, their stopped windows last %lld", label, last + 1, m,
-          static_cast<long long>(added), static_cast<long long>(window));
-    window = 0;
+    check(added > 0 && (!resume_exact || added >= least),
+          "%s: stops %u to %u add %lld cycles, at least %lld expected from STATUS.stopped and RESUME", label,
+          last + 1, m, static_cast<long long>(added), static_cast<long long>(least));
+    least = 0;
     last = m;
   }
   const int64_t stopped_time = f[stops];
   const int64_t tail = done_delay - stopped_time;
-  check(tail >= 0 && tail <= static_cast<int64_t>(run.log.count),
-        "%s: done %lld cycles later than the accesses, with %u records logged after the last stop", label,
-        static_cast<long long>(tail), run.log.count);
+  const uint32_t counted = std::min(run.log.count, straight_counted);
+  const int64_t most = counted ? counted + h.fabric_lat() : 0;
+  check(tail >= 0 && tail <= most,
+        "%s: done %lld cycles later than the accesses, expected 0 to %lld with %u of the %u records after the "
+        "last stop counted in the straight run",
+        label, static_cast<long long>(tail), static_cast<long long>(most), counted, run.log.count);
   check(static_cast<int64_t>(stopped_cycles) - stopped_time - tail == static_cast<int64_t>(straight_cycles),
         "%s: RUN_CYCLES %u minus stopped time %lld and tail %lld is not the straight run's %u", label,
         stopped_cycles, static_cast<long long>(stopped_time), static_cast<long long>(tail), straight_cycles);
@@ -624,9 +639,8 @@ ReplayResult replay(Harness& h, Recorder& recorder, const RunConfig& config, con
   compare_records(all, want.fails, 0, "stop mode records in order");
   compare_log(stop_run.log, stop_run.result, stopped_want.log, "stop mode");
   if (!stop_run.timeout && !count_run.timeout) {
-    check_replay_timing(straight, stopped, count_run.result.run_cycles, stop_run.result.run_cycles, stop_run,
-                        !tap,
-                        "replay timing");
+    check_replay_timing(h, straight, stopped, count_run.result.run_cycles, stop_run.result.run_cycles,
+                        count_run.log.overflow, stop_run, !tap, "replay timing");
   }
   check(h.assertion_errors() == asserts, "%llu assertion errors in this replay",
         static_cast<unsigned long long>(h.assertion_errors() - asserts));
@@ -851,8 +865,12 @@ void test_t5_resume_draining() {
     const int64_t setup = static_cast<int64_t>(resume.setup_cycle) - static_cast<int64_t>(access_cycle);
     const int64_t end = static_cast<int64_t>(resume.end_cycle) - static_cast<int64_t>(access_cycle);
     const int64_t irq = static_cast<int64_t>(irq_cycle) - static_cast<int64_t>(access_cycle);
+    // A RESUME served in s is judged on STATUS.stopped of s + 1, and o_irq rises one
+    // cycle after STATUS.stopped, so it is refused exactly when PREADY comes before
+    // o_irq + R - 2
+    const uint64_t threshold = irq_cycle + reg_lat(*h) - 2;
     if (resume.slverr) {
-      check(irq_cycle == 0 || resume.end_cycle <= irq_cycle + 2,
+      check(irq_cycle == 0 || resume.end_cycle < threshold,
             "offset %d: RESUME refused after stopped (ends at +%lld, o_irq at +%lld)", offset,
             static_cast<long long>(end), static_cast<long long>(irq));
       check((status & (kStStopped | kStBusy)) == (kStStopped | kStBusy),
@@ -868,7 +886,7 @@ void test_t5_resume_draining() {
       check(h->resume(Master::kApb).ok(), "offset %d: RESUME once stopped refused", offset);
     } else {
       ++accepted;
-      check(irq_cycle != 0 && resume.end_cycle + 1 >= irq_cycle,
+      check(irq_cycle != 0 && resume.end_cycle >= threshold,
             "offset %d: RESUME accepted before stopped (ends at +%lld, o_irq at +%lld)", offset,
             static_cast<long long>(end), static_cast<long long>(irq));
     }

@@ -44,7 +44,7 @@ struct Operation {
 };
 
 // A write of FUSE_SENSE or FUSE_PULSE, seen from one cycle of [first, last].
-// An APB write is seen from the cycle in which o_pready is high, so first and
+// An APB write is seen from R - 3 cycles before its o_pready cycle, so first and
 // last are equal. The window function returns them once the transfers that
 // bound them have ended.
 struct TimingWrite {
@@ -163,6 +163,10 @@ class PortWatch {
       if (op.addr != addr) breach(cycle, std::string("o_fuse_addr changed during a ") + kind_name(kind));
       if (kind == Kind::kPulse && op.bit != bit) breach(cycle, "o_fuse_bit changed during a pulse");
       ++op.length;
+      // An APB write is placed only by its response, R - 3 cycles after it is
+      // seen, so a strobe that rises in between learns its length here. Both
+      // lengths of a case must be at least R - 2 for the model to get it in time.
+      if (kind == Kind::kSense) edge.fuse().sense_cycles = length_of(expect(op), kind);
       return;
     }
     if (current < 0) return;
@@ -259,8 +263,8 @@ ApbWrite post_timing_write(Rig& rig, TimingWrite& write, uint32_t addr, uint32_t
   write.window = [&h, index](uint64_t& first, uint64_t& last) {
     const ApbBfm::Transfer& transfer = h.apb().results()[index];
     if (!transfer.done) return false;
-    first = transfer.end_cycle;
-    last = transfer.end_cycle;
+    first = apb_accepted(h, transfer);
+    last = first;
     return true;
   };
   return posted;
@@ -272,7 +276,7 @@ void check_apb_write(Rig& rig, const ApbWrite& posted, uint32_t value, const std
   const ApbBfm::Transfer& write = h.apb().results()[posted.write];
   check(write.done && !write.slverr && !write.timeout, "%s: write refused (pslverr %d, timeout %d)",
         label.c_str(), write.slverr, write.timeout);
-  check(write.waits <= 2, "%s: write waited %u cycles in the access phase", label.c_str(), write.waits);
+  check(write.waits <= 2 * reg_lat(h), "%s: write waited %u cycles in the access phase", label.c_str(), write.waits);
   if (!posted.read_back) return;
   const ApbBfm::Transfer& read = h.apb().results()[posted.read];
   check(read.done && !read.slverr && read.rdata == value, "%s: read right after the write gave 0x%x, expected 0x%x",
@@ -281,9 +285,9 @@ void check_apb_write(Rig& rig, const ApbWrite& posted, uint32_t value, const std
 
 // Releases a TAP write parked in Pause-DR while APB reads of the same register run
 // back to back. The release cannot be aimed at an i_clk cycle, so the write is
-// bracketed instead. A read that returns the old value was served before the
-// write was seen, and the first that returns the new one after it. Returns the
-// REGACC response.
+// bracketed instead. A read that returns the old value was performed before the
+// write was seen, and the first that returns the new one in or after the cycle
+// it was seen. Returns the REGACC response.
 RegResult release_tap_write(Rig& rig, TimingWrite& write, uint32_t addr, uint32_t value) {
   Harness& h = *rig.h;
   const size_t first_read = h.apb().results().size();
@@ -296,11 +300,11 @@ RegResult release_tap_write(Rig& rig, TimingWrite& write, uint32_t addr, uint32_
       const ApbBfm::Transfer& read = results[n];
       if (!read.done) return false;
       if (read.rdata != value) {
-        lower = std::max(lower, read.end_cycle);
+        lower = std::max(lower, apb_performed(h, read) + 1);
         continue;
       }
       first = lower;
-      last = read.end_cycle - 1;
+      last = apb_performed(h, read);
       return true;
     }
     return false;
@@ -549,12 +553,15 @@ void load_burned(Rig& rig, const Burn& burn, const std::string& label) {
 
 // FUSE_PULSE WRITTEN IN MID-PULSE
 
+// The write is posted in cycle +2 of pulse k, so it is served in +5 and seen
+// from +8, and its read-back ends in +7 + 2R. The pulse must still be high in
+// the cycle after, which 24 cycles cover for R up to 7.
 void test_pulse_write_apb() {
   Rig rig(901);
   Harness& h = *rig.h;
   const Burn burn = prepare_burn(rig);
-  const uint32_t old_pulse = 15;
-  const uint32_t new_pulse = 23;
+  const uint32_t old_pulse = 24;
+  const uint32_t new_pulse = 32;
   arm(h, case_bound(burn_bound(rig, burn, 3, new_pulse) + command_bound(rig, 3, 1, 0, 0)));
   rig.timing(3, old_pulse);
   const size_t k = middle_pulse(burn);
@@ -759,13 +766,15 @@ uint64_t apb_lead(Rig& rig, bool print) {
   return transfer.end_cycle - posted_at;
 }
 
-// Posts the write so that o_pready is high in cycle seen if the transfer takes
-// as long as the probe. The trial is judged from the cycle it really took.
+// Posts the write so that it is seen from cycle seen if the transfer takes as long
+// as the probe, its o_pready then R - 3 cycles later. The trial is judged from the
+// cycle it really took.
 bool aim_write(Rig& rig, const std::shared_ptr<TimingWrite>& write, uint64_t lead, uint64_t seen, uint32_t addr,
                uint32_t value, const std::string& label) {
   Harness& h = *rig.h;
-  if (seen < lead || seen - lead < h.cycle()) return false;
-  h.clock(seen - lead - h.cycle());
+  const uint64_t pready = seen + reg_lat(h) - kAcceptLat;
+  if (pready < lead || pready - lead < h.cycle()) return false;
+  h.clock(pready - lead - h.cycle());
   rig.watch->write = write;
   const ApbWrite posted = post_timing_write(rig, *write, addr, value, false);
   check_apb_write(rig, posted, value, label);
@@ -832,18 +841,14 @@ void pulse_edge_sweep(bool at_end) {
 
     const uint32_t status = run_program(rig, bound, [&] {
       PortWatch& watch = *rig.watch;
-      uint64_t target = 0;
-      if (at_end) {
-        h.run_until([&] { return watch.count(Kind::kPulse) > k; }, bound);
-        if (watch.count(Kind::kPulse) <= k) return;
-        target = watch.nth(Kind::kPulse, k).start + old_pulse - 1;
-      } else {
-        // Pulse k follows pulse k - 1 after the gap seen before pulse k - 1
-        h.run_until([&] { return watch.count(Kind::kPulse) >= k; }, bound);
-        if (watch.count(Kind::kPulse) < k) return;
-        const uint64_t gap = watch.nth(Kind::kPulse, k - 1).start - watch.nth(Kind::kPulse, k - 2).end();
-        target = watch.nth(Kind::kPulse, k - 1).start + old_pulse - 1 + gap;
-      }
+      // Pulse k follows pulse k - 1 after the gap seen before pulse k - 1. The
+      // last-cycle sweep is aimed from there too, because a write seen from
+      // cycle +4 of pulse k must be posted before pulse k rises.
+      h.run_until([&] { return watch.count(Kind::kPulse) >= k; }, bound);
+      if (watch.count(Kind::kPulse) < k) return;
+      const uint64_t gap = watch.nth(Kind::kPulse, k - 1).start - watch.nth(Kind::kPulse, k - 2).end();
+      uint64_t target = watch.nth(Kind::kPulse, k - 1).start + old_pulse - 1 + gap;
+      if (at_end) target += old_pulse - 1;
       aimed = aim_write(rig, write, lead, static_cast<uint64_t>(static_cast<int64_t>(target) + offset), kFusePulse,
                         new_pulse, label);
     }, label);
@@ -898,6 +903,8 @@ void test_sense_write_edges() {
     const std::string label = aim_label("first", Kind::kSense, k, offset);
     arm(h, case_bound(bound));
     rig.timing(old_sense, kFusePulseReset);
+    h.fuse().violations = 0;
+    h.fuse().violation_log.clear();
     const uint64_t lead = apb_lead(rig, offset == -2);
     auto write = timing_write(Kind::kSense, old_sense, new_sense);
     PortWatch& watch = *rig.watch;

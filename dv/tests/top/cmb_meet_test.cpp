@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <memory>
 #include <string>
@@ -126,10 +127,16 @@ std::shared_ptr<Schedule> add_schedule(Harness& h) {
 // APB TIMING
 // A transfer posted right after edge p ends with PREADY sampled at edge p + lead
 // when it waits the usual number of cycles. Sweeps aim each transfer at an end edge,
-// so transfers of different kinds at one offset are served in the same cycle.
+// so transfers of different kinds at one offset are served in the same cycle. Every
+// access is performed and seen a fixed number of cycles before its PREADY edge, so
+// the distance of two PREADY edges is also the distance of the cycles in which the
+// two accesses are performed. Two transfers back to back end lead - 1 edges apart,
+// and no sweep can bring two APB requests closer.
 struct ApbTimer {
   uint64_t lead = 0;
   uint32_t waits = 0;
+  uint64_t back_to_back = 0;
+  uint64_t turnaround = 0;  // R
 
   explicit ApbTimer(Harness& h) {
     h.apb().wait_idle();
@@ -138,6 +145,11 @@ struct ApbTimer {
     h.apb().wait_idle();
     lead = h.apb().results()[index].end_cycle - posted;
     waits = h.apb().results()[index].waits;
+    back_to_back = apb_back_to_back(h);
+    turnaround = reg_lat(h);
+    check(lead == apb_lead(h) && waits == turnaround, "uncontended APB read ended %llu edges after the post with %u "
+          "wait states, expected %llu and R = %llu", static_cast<unsigned long long>(lead), waits,
+          static_cast<unsigned long long>(apb_lead(h)), static_cast<unsigned long long>(turnaround));
   }
 
   size_t post_at(Harness& h, uint64_t end, const ApbBfm::Transfer& item) const {
@@ -159,7 +171,7 @@ struct ApbTimer {
     return at(h, h.cycle() + lead, item);
   }
 
-  // Two transfers back to back, the second ends three edges after the first
+  // Two transfers back to back, the second ends back_to_back edges after the first
   std::pair<ApbBfm::Transfer, ApbBfm::Transfer> pair_at(Harness& h, uint64_t end, const ApbBfm::Transfer& first,
                                                         const ApbBfm::Transfer& second) const {
     const size_t one = post_at(h, end, first);
@@ -174,11 +186,10 @@ struct ApbTimer {
     return pair_at(h, h.cycle() + lead, first, second);
   }
 
-  // The second transfer aimed at offset edges after the end of the first. Three
-  // edges is back to back.
+  // The second transfer aimed at offset edges after the end of the first
   std::pair<ApbBfm::Transfer, ApbBfm::Transfer> after(Harness& h, const ApbBfm::Transfer& first, uint64_t offset,
                                                       const ApbBfm::Transfer& second) const {
-    if (offset == 3) return pair(h, first, second);
+    if (offset == back_to_back) return pair(h, first, second);
     const ApbBfm::Transfer one = now(h, first);
     return {one, at(h, one.end_cycle + offset, second)};
   }
@@ -266,9 +277,10 @@ enum class Last { kApb, kTap, kReset };
 const char* const kLastNames[] = {"APB served last", "TAP served last", "first after i_rst_n"};
 
 // A TAP START and an APB MODE write aimed at the cycles around it. The START's
-// cycle shows on o_busy. The APB write is refused exactly when it is served after
-// the START, and when both request in one cycle the master not served last goes
-// first, the TAP after reset.
+// cycle shows on o_busy. The two are served at least R cycles apart, and the APB
+// write is refused exactly when it is served after the START. A write that comes
+// while the START is in flight waits until R cycles after the START, and when both
+// request in one cycle the master not served last goes first, the TAP after reset.
 void test_arbiter_same_cycle() {
   auto h = make_harness(3101, case_bound(0));
   auto trace = add_trace(*h);
@@ -339,38 +351,55 @@ void test_arbiter_same_cycle() {
   const int64_t centre = alone.tap_end;
   note("TAP START served %lld edges after Update-DR, in APB PREADY terms", static_cast<long long>(centre));
 
+  const int64_t turnaround = static_cast<int64_t>(apb.turnaround);
+  const int64_t reach = turnaround + 3;
   for (const Last last : {Last::kApb, Last::kTap, Last::kReset}) {
     const char* name = kLastNames[static_cast<int>(last)];
     const uint32_t old_mode = last == Last::kReset ? 0u : base_mode;
     int meetings = 0;
     int neighbours = 0;
     std::string trail;
-    for (int64_t aim = std::max<int64_t>(centre - 6, static_cast<int64_t>(apb.lead)); aim <= centre + 6; ++aim) {
+    for (int64_t aim = std::max<int64_t>(centre - reach, static_cast<int64_t>(apb.lead)); aim <= centre + reach;
+         ++aim) {
       const Meet m = meet(last, aim);
       const long long at = static_cast<long long>(m.apb_end);
       check(m.tap_ok, "%s, MODE write at %lld: TAP START not accepted", name, at);
-      check(m.extra <= 1 && apb.waits + m.extra <= 2, "%s, MODE write at %lld: %u wait states", name, at,
-            apb.waits + m.extra);
-      check(m.apb_end != m.tap_end, "%s: the MODE write and the START served in one cycle (%lld)", name, at);
+      check(m.extra <= apb.turnaround && apb.waits + m.extra <= 2 * apb.turnaround,
+            "%s, MODE write at %lld: %u wait states", name, at, apb.waits + m.extra);
+      check(std::llabs(m.apb_end - m.tap_end) >= turnaround,
+            "%s: the MODE write and the START served %lld cycles apart, fewer than R (%lld)", name,
+            static_cast<long long>(m.apb_end - m.tap_end), static_cast<long long>(turnaround));
       const bool apb_first = m.apb_end < m.tap_end;
       check(m.refused == !apb_first, "%s, MODE write at %lld, START at %lld: MODE write %s", name, at,
             static_cast<long long>(m.tap_end), m.refused ? "refused before the START" : "accepted after the START");
       check(m.mode == (apb_first ? new_mode : old_mode), "%s, MODE write at %lld: MODE reads 0x%x", name, at, m.mode);
       const int64_t natural = m.apb_end - static_cast<int64_t>(m.extra);
-      if (last == Last::kTap) {
-        check(m.extra == 0, "%s, MODE write at %lld: APB waited for the TAP", name, at);
-        if (m.apb_end + 1 == m.tap_end) ++neighbours;
+
+      // Served as requested when first, else as requested or R cycles after the START
+      if (apb_first) {
+        check(m.extra == 0, "%s, MODE write at %lld: served before the START, but held %u cycles", name, at, m.extra);
+        if (m.tap_end == m.apb_end + turnaround) ++neighbours;
       } else {
-        check((natural == m.tap_end) == (m.extra == 1),
-              "%s, MODE write at %lld (%u extra wait states), START at %lld: the TAP did not go first", name, at,
-              m.extra, static_cast<long long>(m.tap_end));
-        if (natural == m.tap_end) ++meetings;
+        const int64_t expected = std::max(natural, m.tap_end + turnaround);
+        check(m.apb_end == expected, "%s, MODE write requested for %lld: served at %lld after the START at %lld, "
+              "expected %lld", name, static_cast<long long>(natural), at, static_cast<long long>(m.tap_end),
+              static_cast<long long>(expected));
+      }
+
+      // Both in one cycle
+      if (last == Last::kTap) {
+        check(apb_first || natural > m.tap_end, "%s, MODE write requested for %lld, START at %lld: the APB did not "
+              "go first", name, static_cast<long long>(natural), static_cast<long long>(m.tap_end));
+      } else if (natural == m.tap_end) {
+        ++meetings;
+        check(!apb_first && m.extra == apb.turnaround, "%s, MODE write at %lld (%u extra wait states), START at "
+              "%lld: the TAP did not go first", name, at, m.extra, static_cast<long long>(m.tap_end));
       }
       trail += m.extra ? 'w' : (apb_first ? 'a' : 't');
     }
     note("%s: order by MODE write offset %s (a APB first, t TAP first, w APB held)", name, trail.c_str());
     if (last == Last::kTap) {
-      check(neighbours > 0, "%s: no MODE write served next to the START", name);
+      check(neighbours > 0, "%s: no START held right behind the MODE write", name);
     } else {
       check(meetings > 0, "%s: no MODE write met the START in one cycle", name);
     }
@@ -414,9 +443,10 @@ void test_apb_meets_reset() {
   const ApbTimer apb(*h);
   const uint64_t normal = apb.lead - 2;  // setup edge to PREADY edge
 
+  // The PREADY edge is lead edges after the post, so the last fall is one or two past it
   for (const PinCase& pin : kCorePins) {
     for (const bool write : {false, true}) {
-      for (uint64_t fall = pin.power ? 1 : 0; fall <= (pin.power ? 5u : 6u); ++fall) {
+      for (uint64_t fall = pin.power ? 1 : 0; fall <= apb.lead + (pin.power ? 1u : 2u); ++fall) {
         arm(*h, case_bound(40000));
         const std::string when = std::string(pin.name) + (write ? " on a write" : " on a read") + ", first low edge " +
                                  std::to_string(fall) + " after the post";
@@ -569,12 +599,15 @@ void test_tap_meets_core_reset() {
 
   // A long pulse covers the whole handshake, so nothing is performed after it. A
   // pulse of two cycles can end before the request reaches the core, and then the
-  // request is performed after it; a response that says "refused" never is.
+  // request is performed after it; a response that says "refused" never is. The
+  // core holds the request for R cycles from the cycle it is served, so the
+  // sweeps reach R - 1 cycles past where a one-cycle access would have ended.
+  const int64_t access_tail = static_cast<int64_t>(reg_lat(*h)) - 1;
   for (const uint64_t pulse : {40ull, 2ull}) {
     const unsigned long long cycles = pulse;
     std::vector<Answer> answers;
     std::string written;
-    const int64_t last = pulse == 2 ? 32 : 20;
+    const int64_t last = (pulse == 2 ? 32 : 20) + access_tail;
     for (int64_t offset = -14; offset <= last; ++offset) {
       const auto [response, irq_en] = launch(offset, pulse, false);
       const Answer a = answer_of(response);
@@ -652,9 +685,12 @@ void test_tap_reset_meets_request() {
     return TapBfm::decode(h->tap().poll());
   };
 
+  // The core holds the request R cycles from the cycle it is served, so the sweep
+  // reaches R - 1 cycles past where a one-cycle access would have ended
+  const int64_t access_tail = static_cast<int64_t>(reg_lat(*h)) - 1;
   std::string trail;
   bool performed_before = false;
-  for (int64_t offset = -4; offset <= 24; ++offset) {
+  for (int64_t offset = -4; offset <= 24 + access_tail; ++offset) {
     write_ok(*h, Master::kApb, kUcodeAddr, 10);
     const RegResult first = launch(offset, false, kUcodeHi, 0x1234);
     const uint32_t ucode_addr = read_ok(*h, Master::kApb, kUcodeAddr);
@@ -677,7 +713,7 @@ void test_tap_reset_meets_request() {
   note("UCODE_HI performed by TRST offset from -4: %s", trail.c_str());
 
   // Both resets together: no request is seen afterwards, nothing is performed after them
-  for (int64_t offset = -4; offset <= 24; offset += 4) {
+  for (int64_t offset = -4; offset <= 24 + access_tail; offset += 4) {
     write_ok(*h, Master::kApb, kIrqEn, 0);
     const RegResult first = launch(offset, true, kIrqEn, 0x5);
     h->clock(8);
@@ -914,8 +950,9 @@ void test_run_end_meets_requests() {
        static_cast<unsigned long long>(end_k - 5 + first_set), static_cast<unsigned long long>(end_k - 5),
        trail.c_str());
 
-  // ABORT in the first cycles of a run, then a run like the first
-  for (uint64_t k = 3; k <= 16; ++k) {
+  // ABORT in the first cycles of a run, then a run like the first. An APB ABORT
+  // cannot be performed earlier than back_to_back cycles after the START.
+  for (uint64_t k = run.apb.back_to_back; k <= 16; ++k) {
     const unsigned long long at = k;
     run.probe(k, apb_transfer(true, kCtrl, kAbort));
     const RunResult aborted = h->collect();
@@ -939,9 +976,10 @@ void test_run_end_meets_requests() {
 
 // START RIGHT AFTER A SELECTION CHANGE
 
-// INST_SEL or TOGGLE_BUDGET written, then START with its PREADY 3 to 14 edges later.
-// The run uses the new values, and the formation time still left is added to
-// RUN_CYCLES, so RUN_CYCLES plus the gap is constant until the gap covers it.
+// INST_SEL or TOGGLE_BUDGET written, then START with its PREADY from back to back
+// to NUM_INST + 6 edges later. The START is seen exactly that many cycles after the
+// write. The run uses the new values, and the formation time still left is added
+// to RUN_CYCLES, so RUN_CYCLES plus the gap is constant until the gap covers it.
 void test_start_meets_group_formation() {
   auto h = make_harness(3107, case_bound(0));
   const ApbTimer apb(*h);
@@ -982,7 +1020,7 @@ void test_start_meets_group_formation() {
 
     std::vector<uint32_t> cycles;
     std::string overweight_trail;
-    for (uint64_t gap = 3; gap <= limit + 4; ++gap) {
+    for (uint64_t gap = apb.back_to_back; gap <= limit + 4; ++gap) {
       const std::string when = std::string(change.name) + " with START " + std::to_string(gap) + " edges later";
       arm(*h, case_bound(4 * run_bound(want)));
       write_ok(*h, Master::kApb, change.addr, change.old_value);
@@ -1020,7 +1058,7 @@ void test_start_meets_group_formation() {
     std::string text;
     uint64_t sum = 0;
     for (size_t n = 0; n < cycles.size(); ++n) {
-      const uint64_t gap = 3 + n;
+      const uint64_t gap = apb.back_to_back + n;
       text += " " + std::to_string(cycles[n]);
       check(cycles[n] >= reference.run_cycles, "%s, gap %llu: RUN_CYCLES %u below the reference %u", change.name,
             static_cast<unsigned long long>(gap), cycles[n], reference.run_cycles);
@@ -1036,8 +1074,8 @@ void test_start_meets_group_formation() {
     }
     check(sum == 0 || sum - reference.run_cycles <= limit, "%s: formation took %llu cycles, limit %u", change.name,
           static_cast<unsigned long long>(sum - reference.run_cycles), limit);
-    note("%s: RUN_CYCLES for gaps 3 to %u:%s, reference %u", change.name, limit + 4, text.c_str(),
-         reference.run_cycles);
+    note("%s: RUN_CYCLES for gaps %llu to %u:%s, reference %u", change.name,
+         static_cast<unsigned long long>(apb.back_to_back), limit + 4, text.c_str(), reference.run_cycles);
     write_ok(*h, Master::kApb, kInstSel, old_sel);
     write_ok(*h, Master::kApb, kToggleBudget, 0xFFFF);
   }
@@ -1114,10 +1152,11 @@ void test_abort_meets_error() {
   note("ABORT from %llu to %llu after START (0 abort taken, 1 error kept, 2 no effect): %s",
        static_cast<unsigned long long>(done_at - 30), static_cast<unsigned long long>(done_at + 4), trail.c_str());
 
-  // ROM run with ROM_SEL = 0: error 6 and aborted 0 wherever ABORT falls
+  // ROM run with ROM_SEL = 0: error 6 and aborted 0 wherever ABORT falls, from the
+  // first cycle an APB ABORT can follow the START
   write_ok(*h, Master::kApb, kRomSel, 0);
   write_ok(*h, Master::kApb, kMode, kSrcRom);
-  for (uint64_t k = 3; k <= 9; ++k) {
+  for (uint64_t k = apb.back_to_back; k <= std::max<uint64_t>(9, apb.back_to_back + 6); ++k) {
     arm(*h, case_bound(20000));
     const auto [go, abort] = apb.after(*h, apb_transfer(true, kCtrl, kStart), k, apb_transfer(true, kCtrl, kAbort));
     check(!go.slverr, "ROM START refused");
@@ -1143,7 +1182,7 @@ void test_log_read_meets_push() {
   run.want = predict(*h, run.config);
   check(run.want.fails.size() == 2, "model has %zu fails", run.want.fails.size());
 
-  // Coarse: LOG_COUNT read every third edge through the run
+  // Coarse: LOG_COUNT read back to back through the run
   uint64_t coarse[2] = {0, 0};
   {
     arm(*h, case_bound(4 * run.bound()));
@@ -1165,7 +1204,7 @@ void test_log_read_meets_push() {
     const LogWords words = run.want.fails[r].words();
     std::string trail;
     bool crossed = false;
-    for (uint64_t k = coarse[r] - 3; k <= coarse[r] + 1; ++k) {
+    for (uint64_t k = coarse[r] - run.apb.back_to_back; k <= coarse[r] + 1; ++k) {
       const unsigned long long at = k;
       const uint32_t count = run.probe(k, apb_transfer(false, kLogCount)).rdata;
       const uint32_t total = run.probe(k, apb_transfer(false, kLogTotal)).rdata;
@@ -1181,16 +1220,19 @@ void test_log_read_meets_push() {
       trail += covered ? '1' : '0';
     }
     check(crossed, "record %u: reads did not cross the push: %s", r, trail.c_str());
-    note("record %u held by read edge from %llu: %s", r, static_cast<unsigned long long>(coarse[r] - 3), trail.c_str());
+    note("record %u held by read edge from %llu: %s", r,
+         static_cast<unsigned long long>(coarse[r] - run.apb.back_to_back), trail.c_str());
   }
 }
 
 // RESUME MEETS A LOG READ
 
 // A TAP RESUME at a stop and an APB read of the held record aimed around it. The
-// RESUME's cycle shows in the first memory access after it. A read served before
-// the RESUME returns the record, one served after it returns 0, and in one cycle the
-// master not served last goes first. START while stopped is refused.
+// RESUME's cycle shows in the first memory access after it. The two are served at
+// least R cycles apart. A read served before the RESUME returns the record, one
+// served after it returns 0, a read that comes while the RESUME is in flight waits
+// until R cycles after it, and in one cycle the master not served last goes first.
+// START while stopped is refused.
 void test_resume_meets_log_read() {
   auto h = make_harness(3110, case_bound(0));
   auto trace = add_trace(*h);
@@ -1263,26 +1305,41 @@ void test_resume_meets_log_read() {
 
   const Meet alone = meet(Last::kApb, -1);
   check(alone.tap_ok, "TAP RESUME refused");
+  const int64_t turnaround = static_cast<int64_t>(apb.turnaround);
+  const int64_t reach = turnaround + 2;
   for (const Last last : {Last::kApb, Last::kTap}) {
     const char* name = kLastNames[static_cast<int>(last)];
     int meetings = 0;
     std::string trail;
-    for (int64_t aim = std::max<int64_t>(alone.tap_end - 5, static_cast<int64_t>(apb.lead)); aim <= alone.tap_end + 5;
-         ++aim) {
+    for (int64_t aim = std::max<int64_t>(alone.tap_end - reach, static_cast<int64_t>(apb.lead));
+         aim <= alone.tap_end + reach; ++aim) {
       const Meet m = meet(last, aim);
       const long long at = static_cast<long long>(m.apb_end);
       check(m.tap_ok, "%s, read at %lld: TAP RESUME refused", name, at);
-      check(m.apb_end != m.tap_end, "%s: the log read and RESUME served in one cycle (%lld)", name, at);
+      check(std::llabs(m.apb_end - m.tap_end) >= turnaround,
+            "%s: the log read and RESUME served %lld cycles apart, fewer than R (%lld)", name,
+            static_cast<long long>(m.apb_end - m.tap_end), static_cast<long long>(turnaround));
       const bool apb_first = m.apb_end < m.tap_end;
       check(m.rdata == (apb_first ? word0 : 0u), "%s, read at %lld, RESUME at %lld: record word 0 reads 0x%08x", name, at,
             static_cast<long long>(m.tap_end), m.rdata);
-      if (last == Last::kTap) {
-        check(m.extra == 0, "%s, read at %lld: APB waited for the TAP", name, at);
-        if (m.apb_end + 1 == m.tap_end) ++meetings;
+      const int64_t natural = m.apb_end - static_cast<int64_t>(m.extra);
+      if (apb_first) {
+        check(m.extra == 0, "%s, read at %lld: served before the RESUME, but held %u cycles", name, at, m.extra);
       } else {
-        const bool met = m.apb_end - static_cast<int64_t>(m.extra) == m.tap_end;
-        check(met == (m.extra == 1), "%s, read at %lld (%u extra wait states), RESUME at %lld: the TAP did not go first",
-              name, at, m.extra, static_cast<long long>(m.tap_end));
+        const int64_t expected = std::max(natural, m.tap_end + turnaround);
+        check(m.apb_end == expected, "%s, read requested for %lld: served at %lld after the RESUME at %lld, "
+              "expected %lld", name, static_cast<long long>(natural), at, static_cast<long long>(m.tap_end),
+              static_cast<long long>(expected));
+      }
+      if (last == Last::kTap) {
+        check(apb_first || natural > m.tap_end, "%s, read requested for %lld, RESUME at %lld: the APB did not go "
+              "first", name, static_cast<long long>(natural), static_cast<long long>(m.tap_end));
+        if (apb_first && m.tap_end == m.apb_end + turnaround) ++meetings;
+      } else {
+        const bool met = natural == m.tap_end;
+        check(!met || (!apb_first && m.extra == apb.turnaround),
+              "%s, read at %lld (%u extra wait states), RESUME at %lld: the TAP did not go first", name, at, m.extra,
+              static_cast<long long>(m.tap_end));
         if (met) ++meetings;
       }
       trail += m.extra ? 'w' : (apb_first ? 'a' : 't');
@@ -1335,7 +1392,7 @@ void test_chain_meets_shift() {
 
   // Busy at the start and where it falls
   std::vector<uint64_t> offsets;
-  for (uint64_t k = 3; k <= 8; ++k) offsets.push_back(k);
+  for (uint64_t k = apb.back_to_back; k <= apb.back_to_back + 5; ++k) offsets.push_back(k);
   for (uint64_t k = length; k <= length + 12; ++k) offsets.push_back(k);
   uint64_t idle_from = 0;
   for (const uint64_t k : offsets) {
@@ -1385,11 +1442,16 @@ void test_chain_meets_shift() {
     const ApbBfm::Transfer again = probe(k, apb_transfer(true, kChainCtrl, kChainShift));
     check(again.slverr == busy, "SHIFT at %llu %s, busy read %d", at, again.slverr ? "refused" : "accepted", busy);
 
+    // START and fuse commands are judged against the chain's busy state of the
+    // cycle before the one in which they are performed (Register access)
+    const bool busy_before = k <= idle_from;
     const ApbBfm::Transfer start = probe(k, apb_transfer(true, kCtrl, kStart));
-    check(start.slverr == busy, "START at %llu %s, busy read %d", at, start.slverr ? "refused" : "accepted", busy);
+    check(start.slverr == busy_before, "START at %llu %s, busy read %d, busy the cycle before %d", at,
+          start.slverr ? "refused" : "accepted", busy, busy_before);
 
     const ApbBfm::Transfer read = probe(k, apb_transfer(true, kFuseCmd, kCmdRead));
-    check(read.slverr == busy, "fuse READ at %llu %s, busy read %d", at, read.slverr ? "refused" : "accepted", busy);
+    check(read.slverr == busy_before, "fuse READ at %llu %s, busy read %d, busy the cycle before %d", at,
+          read.slverr ? "refused" : "accepted", busy, busy_before);
   }
 }
 
@@ -1420,7 +1482,7 @@ void test_start_meets_fuse_end() {
   };
 
   uint64_t idle_from = 0;
-  for (uint64_t k = 3; k <= 24; ++k) {
+  for (uint64_t k = apb.back_to_back; k <= 24; ++k) {
     const uint32_t status = probe(k, apb_transfer(false, kFuseStatus)).rdata;
     const uint32_t irq = probe(k, apb_transfer(false, kIrqStatus)).rdata;
     const bool fuse_busy = status & kFsBusy;
@@ -1430,15 +1492,18 @@ void test_start_meets_fuse_end() {
     check(((irq & kIrqFuse) != 0) == !fuse_busy, "IRQ_STATUS 0x%x at %llu with FUSE_STATUS.busy %d", irq,
           static_cast<unsigned long long>(k), fuse_busy);
   }
-  check(idle_from > 3, "FUSE_STATUS.busy not seen after the READ");
+  check(idle_from > apb.back_to_back, "FUSE_STATUS.busy not seen after the READ");
   note("READ busy read until PREADY edge %llu after the command", static_cast<unsigned long long>(idle_from - 1));
 
-  for (uint64_t k = std::max<uint64_t>(3, idle_from - 3); k <= idle_from + 2; ++k) {
+  for (uint64_t k = std::max<uint64_t>(apb.back_to_back, idle_from - 3); k <= idle_from + 2; ++k) {
     const unsigned long long at = k;
     const bool fuse_busy = k < idle_from;
+    // START is judged against the fuse controller's busy state of the cycle
+    // before the one in which it is performed (Register access)
+    const bool busy_before = k <= idle_from;
     const ApbBfm::Transfer start = probe(k, apb_transfer(true, kCtrl, kStart));
-    check(start.slverr == fuse_busy, "START at %llu %s, FUSE_STATUS.busy read %d", at,
-          start.slverr ? "refused" : "accepted", fuse_busy);
+    check(start.slverr == busy_before, "START at %llu %s, FUSE_STATUS.busy read %d, the cycle before %d", at,
+          start.slverr ? "refused" : "accepted", fuse_busy, busy_before);
     const ApbBfm::Transfer shift = probe(k, apb_transfer(true, kChainCtrl, kChainShift));
     check(shift.slverr == fuse_busy, "SHIFT at %llu %s, FUSE_STATUS.busy read %d", at,
           shift.slverr ? "refused" : "accepted", fuse_busy);
@@ -1516,8 +1581,11 @@ void test_capture_meets_analysis() {
     if (k <= valid_from + 1) {
       h->fuse().clear();
       const ApbBfm::Transfer program = run.probe(k, apb_transfer(true, kFuseCmd, kCmdProgram));
-      check(program.slverr == !valid, "PROGRAM at %llu %s, RA_STATUS.valid read %d", at,
-            program.slverr ? "refused" : "accepted", valid);
+      // PROGRAM is judged against RA_STATUS.valid of the cycle before the one
+      // in which it is performed (Register access)
+      const bool valid_before = k > valid_from;
+      check(program.slverr == !valid_before, "PROGRAM at %llu %s, RA_STATUS.valid read %d, the cycle before %d", at,
+            program.slverr ? "refused" : "accepted", valid, valid_before);
       wait_fuse_idle(*h);
       h->fuse().clear();
     }
@@ -1604,7 +1672,7 @@ void test_retest_step_after_done() {
   auto aborted_with = [&](uint64_t j, uint64_t k, const ApbBfm::Transfer& item) {
     const uint64_t s_run = start();
     ApbBfm::Transfer t;
-    if (k == 3) {
+    if (k == apb.back_to_back) {
       t = apb.pair_at(*h, s_run + j, apb_transfer(true, kCtrl, kAbort), item).second;
     } else {
       const uint64_t abort = apb.at(*h, s_run + j, apb_transfer(true, kCtrl, kAbort)).end_cycle;
@@ -1620,7 +1688,7 @@ void test_retest_step_after_done() {
 
   int refusals_after_done = 0;
   for (const uint64_t j : stepped) {
-    for (uint64_t k = 3; k <= 8; ++k) {
+    for (uint64_t k = apb.back_to_back; k <= apb.back_to_back + 5; ++k) {
       const unsigned long long at = j;
       const unsigned long long after = k;
       const bool run_busy = aborted_with(j, k, apb_transfer(false, kStatus)).rdata & kStBusy;

@@ -491,6 +491,27 @@ inline void expect_read_refused(Harness& h, Master via, uint32_t addr) {
         master_name(via), response_text(result).c_str());
 }
 
+// REGISTER ACCESS TIMING
+// An access served in cycle s is performed in s + 2, a write is seen from s + 3,
+// and the response reaches the host in s + R, R = 3 + 2 x FABRIC_LAT. The next
+// access is served no earlier than s + R. Every cycle the suites expect of a
+// register access is derived from these three figures.
+constexpr uint64_t kPerformLat = 2;
+constexpr uint64_t kAcceptLat = 3;
+inline uint64_t reg_lat(const Harness& h) { return 3 + 2 * static_cast<uint64_t>(h.fabric_lat()); }
+
+// An APB transfer is served R cycles before its PREADY cycle, whether it waited
+// for the TAP or not
+inline uint64_t apb_served(const Harness& h, const ApbBfm::Transfer& t) { return t.end_cycle - reg_lat(h); }
+inline uint64_t apb_performed(const Harness& h, const ApbBfm::Transfer& t) { return apb_served(h, t) + kPerformLat; }
+inline uint64_t apb_accepted(const Harness& h, const ApbBfm::Transfer& t) { return apb_served(h, t) + kAcceptLat; }
+
+// With nothing in its way, a transfer posted between edges p and p + 1 has its
+// setup phase in cycle p + 2, is served in p + 3 and ends in p + 3 + R. The next
+// transfer of a back-to-back pair ends R + 2 cycles after the first.
+inline uint64_t apb_lead(const Harness& h) { return 3 + reg_lat(h); }
+inline uint64_t apb_back_to_back(const Harness& h) { return 2 + reg_lat(h); }
+
 // APB transfer for the BFM queue, where a case times its own transfers
 inline ApbBfm::Transfer apb_transfer(bool write, uint32_t addr, uint32_t data = 0) {
   ApbBfm::Transfer item;
@@ -584,21 +605,20 @@ inline RepairWord read_window(Harness& h, Master via = Master::kApb) {
 }
 
 // One CHAIN_CTRL write, then CHAIN_STATUS polled until busy is clear. Over APB the
-// polls run back to back, so busy is bracketed within a poll: it was still high at
-// the setup cycle of the last poll that saw it (less one cycle for a registered
-// read), and it was low at the end of the first poll that did not.
+// polls run back to back, so busy is bracketed within a poll: it was still high in
+// the cycle in which the last poll that saw it was performed, at the earliest three
+// cycles after its setup cycle, and it was low in the cycle in which the first poll
+// that did not was performed.
 struct ChainCommand {
   bool accepted = false;
   bool timeout = false;
   bool exact = false;           // APB, cycles below are set
-  uint64_t accepted_cycle = 0;  // PREADY of the write
-  uint64_t last_busy = 0;       // setup cycle of the last poll that saw busy, 0 if none
-  uint64_t idle = 0;            // end cycle of the first poll that saw busy clear
+  uint64_t accepted_cycle = 0;  // the write is seen from this cycle
+  uint64_t last_busy = 0;       // earliest cycle of the last poll that saw busy, 0 if none
+  uint64_t idle = 0;            // cycle of the first poll that saw busy clear
   uint32_t status = 0;          // CHAIN_STATUS read by that poll
 
-  uint64_t busy_at_least() const {
-    return last_busy > accepted_cycle + 1 ? last_busy - accepted_cycle - 1 : 0;
-  }
+  uint64_t busy_at_least() const { return last_busy > accepted_cycle ? last_busy - accepted_cycle : 0; }
   uint64_t busy_at_most() const { return idle > accepted_cycle ? idle - accepted_cycle : 0; }
 };
 
@@ -612,17 +632,17 @@ inline ChainCommand chain_command(Harness& h, uint32_t command, Master via = Mas
     result.accepted = write.done && !write.slverr && !write.timeout;
     if (!result.accepted) return result;
     result.exact = true;
-    result.accepted_cycle = write.end_cycle;
+    result.accepted_cycle = apb_accepted(h, write);
     for (;;) {
       const size_t poll = h.apb().post({false, kChainStatus});
       h.apb().wait_idle();
       const ApbBfm::Transfer& read = h.apb().results()[poll];
       if (read.done && !read.slverr && !(read.rdata & kChainBusy)) {
-        result.idle = read.end_cycle;
+        result.idle = apb_performed(h, read);
         result.status = read.rdata;
         return result;
       }
-      if (read.done && !read.slverr) result.last_busy = read.setup_cycle;
+      if (read.done && !read.slverr) result.last_busy = read.setup_cycle + 1 + kPerformLat;
       if (h.cycle() > result.accepted_cycle + limit) {
         result.timeout = true;
         return result;

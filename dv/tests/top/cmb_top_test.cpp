@@ -132,12 +132,13 @@ void test_hammer() {
   }
   check(overlapped && tap_reads >= 3, "TAP accesses did not overlap APB traffic");
   int collisions = 0;
-  for (const auto& transfer : apb.results()) collisions += transfer.waits > 1;
+  for (const auto& transfer : apb.results()) collisions += transfer.waits > reg_lat(*h);
   check(collisions > 0, "no APB transfer met a TAP request in the same cycle");
   check(read_ok(*h, Master::kTap, kUcodeLo) == writes, "final value after APB writes");
   note("TAP reads during APB writes %d, last %u, APB max wait states %u, %d collisions",
        tap_reads, last, max_waits, collisions);
-  check(max_waits <= 2, "APB starved, %u wait states", max_waits);
+  // At most 2R wait states while the core is out of reset (APB slave)
+  check(max_waits <= 2 * reg_lat(*h), "APB starved, %u wait states", max_waits);
 
   // APB reads back to back while the TAP writes: readers see the switch once
   apb.clear_results();
@@ -164,9 +165,10 @@ void test_hammer() {
   }
   check(switches == 1 && previous == 0x22222222, "APB reads switched %d times", switches);
   collisions = 0;
-  for (const auto& transfer : apb.results()) collisions += transfer.waits > 1;
+  for (const auto& transfer : apb.results()) collisions += transfer.waits > reg_lat(*h);
   check(collisions > 0, "the TAP write met no APB request in the same cycle");
-  check(max_waits <= 2, "APB starved, %u wait states", max_waits);
+  // At most 2R wait states while the core is out of reset (APB slave)
+  check(max_waits <= 2 * reg_lat(*h), "APB starved, %u wait states", max_waits);
   check_assertions(*h);
 }
 
