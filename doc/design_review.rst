@@ -398,7 +398,9 @@ the same reading that stay open are listed in ``doc/known_issues.rst``
      - high
      - The TCK reset passes a two-stage synchronizer on assertion and
        release. Capture-DR comes three edges after Test-Logic-Reset at the
-       earliest, so the delay never meets a scan.
+       earliest, so the delay never meets a scan. RH-3 later made TRST
+       assert the bridge's handshake state directly, released through the
+       synchronizer.
      - unit-tap (``idcode_after_one_tlr_edge``), assertions
        ``a_tck_rst_*`` of ``cmb_tap_access``, test-access
    * - RR-4
@@ -435,3 +437,102 @@ the same reading that stay open are listed in ``doc/known_issues.rst``
      - The record ends with the access phase that met the reset, also inside
        the reset.
      - unit-ctrl
+
+Review of the release hardening
+===============================
+
+Reading the release sources as a chip team would before tape-out gave four
+findings about structure rather than function. The architecture was changed
+for each, and one reviewer worked cases through the changed plan (HR-1 to
+HR-5). Every row names the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RH-1
+     - Every wrapper's fail FIFO head (failing bits and address, up to 162
+       bits) and every ``FAIL_COUNT`` ran in parallel into the collector and
+       the register file in one cycle, more than 5,000 wires in the max
+       build from wrappers spread over the die.
+     - high
+     - Pops reach the wrappers through a registered fan-out, the popped
+       entry returns up a registered OR tree, and ``FAIL_COUNT`` reads
+       return through a registered tree of their own. Hold requests leave
+       registers. Every fail FIFO holds W + P entries.
+     - unit-wrap, proofs ``fabric_tree``, ``hold``, ``hold_tree``,
+       ``collector``, test-diag*, test-harden
+       (``garbage_march_timing``, ``count_read_during_pops``)
+   * - RH-2
+     - Register access turned around combinationally from the register
+       file through the option blocks and back, so the unit layouts did not
+       add up to the clock period.
+     - high
+     - Every owner registers the request and answers from a register, one
+       access is in flight, and APB inserts R wait states.
+     - unit-ctrl, unit-chain, unit-fuse, proofs ``regfile``, ``chain``,
+       ``fuse_walk``, test-access, test-meet, test-harden
+       (``tap_load_apb_start``)
+   * - RH-3
+     - The TCK side of the bridge reset only on TCK edges, so the
+       specification required ``i_trst_n`` low for four running TCK edges
+       before the core resets ended. With TCK still, the core sampled an
+       unknown request level.
+     - high
+     - ``i_trst_n`` clears the TAP controller, the IR and the bridge's TCK
+       handshake state without a clock edge. The power-up order rule is
+       gone.
+     - unit-tap (``power_on_with_tck_still``,
+       ``trst_with_tck_stopped_in_every_state``), proof ``bridge``,
+       ``make xcheck-rtl`` (``+tck_still``), test-harden
+       (``tck_still_core_reset``)
+   * - RH-4
+     - An ABORT accepted in the cycle after a START left every
+       ``FAIL_COUNT`` at the previous run's value while ``INST_FAIL`` and the
+       log cleared.
+     - medium
+     - The accepted START clears every count through the count tree.
+     - unit-ctrl, test-harden (``abort_after_start_counts``), test-audit-spec
+   * - HR-1
+     - ``FAIL_COUNT`` reads share the record OR tree, and a read of
+       instance 5 meets a pop of instance 3 in the same cycle.
+     - high
+     - ``FAIL_COUNT`` has a registered tree of its own.
+     - proof ``fabric_tree``, test-harden (``count_read_during_pops``)
+   * - HR-2
+     - TAP FUSE_CMD LOAD served in cycle c and APB START in c + 1 both take
+       effect, because the fuse controller's busy is seen only at c + 3.
+     - high
+     - One access is in flight, and the next is served only after the
+       previous response has returned.
+     - unit-ctrl (LOAD and START from the two hosts), proof ``regfile``
+       (``a_start_not_owner_busy_f``, ``a_run_or_owner_f``), test-harden
+       (``tap_load_apb_start``)
+   * - HR-3
+     - With TCK stopped, a synchronized TRST release holds the controller
+       in Test-Logic-Reset for the first edges, so TMS 0, 1, 0, 0 ends in
+       Run-Test/Idle.
+     - medium
+     - The controller and IR are asserted and released directly by TRST.
+     - unit-tap, test-harden (``trst_tck_still_shift_dr``)
+   * - HR-4
+     - TRST clears the command register while the core's synchronizer
+       already holds the request, and the core writes a command nobody sent.
+     - high
+     - TRST clears only the controller, IR, request level and stored
+       response. The command register and synchronizers have no reset.
+     - unit-tap (``trst_swept_over_a_write``), proof ``bridge``
+       (``a_no_invented_f``)
+   * - HR-5
+     - With a registered pop and hold, a garbage memory in count mode holds
+       at 16 entries again and again, and the last March C- element takes
+       about 7,900 cycles.
+     - medium
+     - Every FIFO holds W + P entries, and every hold source is registered
+       and counted in W.
+     - unit-wrap (full-rate drain), test-harden (``garbage_march_timing``)

@@ -8,35 +8,33 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` routes every unit of the pnr build with no DRC violation and
-  no negative slack, but the sequencer was laid out from the sources before
-  its last two changes (the saturating step count and the retest clear slot
-  under an ABORT), which add a comparator and a gate to it. Its layout takes
-  about two hours on two cores, and it was not run again. The synthesized
-  tops meet timing with both changes (``make synth-default``,
-  ``make synth-pnr``, sequencer endpoints at +1,006.0 ps in the default
-  build). The collector has the least setup slack of any unit, +28.0 ps at
-  WC, on its combinational register read from ``i_reg_req`` to
-  ``o_reg_rsp``, which its own port budgets leave little time for. The
-  pin-bound small units (fabric, APB slave) get a die sized by cell area
-  only.
-* ``.ci/run`` was timed on two cores of this machine only (82 minutes, target
-  100), while layout and synthesis runs used the others. Its time on eight
-  cores (target 30 minutes) was last measured on the release candidate
-  (1,100 seconds). That run failed one check, the random bench of the
-  sequencer proof (sim-seq), on an assertion that was then moved to
-  ``cmb_top``. The bench and the suites it touches passed when run alone, but
-  the whole run was not repeated.
+* ``make pnr`` has not been run on the sources with the registered return
+  trees, the pipelined register access and TRST acting without TCK. Only the
+  sequencer, whose logic did not change, was routed again with the new port
+  budgets of ``syn/constraints.sdc``. The layout table of the README names
+  the sources of every row. The other units need a new layout, the
+  collector, the wrappers and the register file above all, because their
+  ports changed.
+* ``make synth-default``, ``make synth-max`` and ``make synth-pnr`` figures
+  in the README are from the sources before these changes unless the table
+  says otherwise, and ``make xcheck`` and ``make gate`` on a new netlist
+  likewise. ``make xcheck-rtl`` runs the gate bench on a Yosys elaboration of
+  the RTL, with TCK running and with TCK still from power-up, and passes.
 
 Timing
 ======
 
-* The register access path (APB slave or TAP bridge, arbiter, register file
-  decode, the unit that owns the register and back) and the hold and done
-  paths between the wrappers, the fabric and the sequencer each cross several
-  units in one cycle. ``make pnr`` times each unit alone against the port
-  budgets of ``syn/constraints.sdc``, so these paths are timed whole only in
-  the synthesized tops, before placement. No routed figure exists for them.
+* Every signal between units should leave a flop or enter one with no logic
+  in front, on at least one side. The audit in ``syn/boundary_audit.rst``
+  (``make boundary-audit``) lists the signals where neither holds, and
+  ``syn/timing.rst`` names each with its fix. Most are single bits between
+  the sequencer, the scheduler, the register file and the repair
+  controller (the done pulse, the group end and next-group handshake, the
+  seal of the analyses, the ABORT status and the start of a memory run),
+  whose fix moves a cycle of a run's control and needs the sequencer's
+  layout again. Their port budgets in ``syn/constraints.sdc`` give such a
+  port the split share, so the unit layouts still add up to the period for
+  them, but with less margin than a registered side gives.
 * ``syn/constraints.sdc`` makes ``i_clk`` and TCK asynchronous groups, which
   cuts every path between them. The bridge holds its command and response
   stable for at least a TCK period before the request or acknowledge level
@@ -92,15 +90,6 @@ Mutants
 Limits of the specification
 ===========================
 
-* The specification requires ``i_trst_n`` to be low for at least four rising
-  edges of a running TCK before the core resets end at power-up. The TCK side
-  of the bridge keeps the synchronous reset of the rest of the block, so it
-  resets only on TCK edges. A system that releases the core resets earlier,
-  or keeps TCK stopped, lets the core sample an unknown request level. In the
-  netlist run from X in Icarus with the core resets released after two i_clk
-  edges, the register file, scheduler and sequencer state became unknown
-  within 40 cycles and stayed so. ``make xcheck`` and ``make gate`` follow the
-  rule.
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
   search for the commit constant reads it), and FUSE_STATUS flags the segment
@@ -112,12 +101,7 @@ Limits of the specification
   segment. Only a hand-made image has them, because PROGRAM never writes a
   record for an instance without spares, and no build has more than 8.
 * Assertions can fire in the first two cycles from random initial state,
-  before the reset synchronizer output is known. The suites that check
-  assertions count them from the end of the first reset.
-* An ABORT accepted in the cycle right after a START leaves every
-  ``FAIL_COUNT`` at the previous run's value, while ``INST_FAIL`` and the log
-  clear, because the counters clear with the run's first slot and the ABORT
-  ends the run before it is sent. Only two hosts writing in consecutive cycles
-  can reach this cycle, because one APB host needs at least three cycles per
-  transfer. The unit bench of the sequencer (``abort_at_1``) checks that no
-  slot follows such an ABORT.
+  before the reset synchronizer output is known. Most suites count them from
+  the end of the first reset, but the build and layout suites count them
+  from the start, so an assertion over state that is random before the first
+  reset also requires the reset to have been high in the previous cycle.

@@ -128,8 +128,11 @@ Suites
        reset with a request in flight, status polls while either reset pin is
        low, a command refused during a core reset, the shortest path from one
        Test-Logic-Reset edge to an IDCODE capture, and a random sweep that
-       checks no access is invented or repeated. Run at a fixed and a random
-       clock phase.
+       checks no access is invented or repeated. TRST low from power-up with
+       TCK still through both core resets, a TRST pulse with TCK stopped in
+       each of the 16 states, and 605 TRST falls swept across a register
+       write, each performed access checked at the core side. Run at a fixed
+       and a random clock phase.
      - default
    * - unit-seq
      - every instruction class and op kind, nested loops to depth 4, hammer,
@@ -141,16 +144,29 @@ Suites
        ROM listing, March C- cycle count on 4,096 words
      - default, max
    * - unit-ctrl
-     - register file arbitration and refusals, APB, scheduler groups against
-       a separate greedy model with random selections and budgets, fabric
-       latency and member alignment on 8 and 32 wrappers
+     - register file arbitration with one access in flight, served R apart
+       and alternating, refusals against the owners' busy state including a
+       LOAD and a START from the two hosts, FAIL_COUNT reads and the clear at
+       START, APB, scheduler groups against a separate greedy model with
+       random selections and budgets, fabric latency, member alignment and
+       the collector's hold on 8 and 32 wrappers
      - default, lean, max
    * - unit-wrap
      - every address mode, order and direction including the idle slots
        after an instance's own last address, every background through the
        instance's scramble tables, byte masks, ECC bypass, every read latency,
-       saturating fail counter, functional path in reset and test mode
+       saturating fail counter, functional path in reset and test mode, pops
+       with and without send and the record at its fixed latency, count reads
+       and clear, the registered hold level, and a wrapper failing on every
+       read drained at one record per cycle without a hold
      - 8 instances of default, 8 of max (including 64K x 144)
+   * - unit-diag
+     - the collector with models of the pop fan-out, the wrapper FIFOs and
+       the record and count trees at their fixed latencies: records in order
+       and complete, no pop of an empty FIFO, one send per cycle, stop and
+       resume, ABORT running and stopped, a core reset in mid-run, log reads
+       while records are written, and a garbage memory that never holds
+     - default, lean, max
    * - test-model
      - the reference model and memory models alone: fault detection by each
        algorithm, address sequences visiting every in-range address once,
@@ -249,9 +265,11 @@ the fakeram models, and they fail when the netlist or the cell models are
 missing. Both run ``dv/gate/cmb_gate_tb.sv``, in which every net starts at X
 and nothing has an initial value:
 
-* All three resets are low from the start, with both clocks running. The core
-  resets rise after four rising edges of TCK, the power-up order that the
-  specification requires, and ``i_trst_n`` rises after them.
+* All three resets are low from the start. In the first run both clocks
+  run, and the core resets rise before ``i_trst_n``. In the second run
+  (``+tck_still``) TCK stays still with ``i_trst_n`` low from power-up
+  through the core resets and starts only after ``i_trst_n`` rises, as in a
+  system with no debugger attached.
 * The bench reads IDCODE, waits for the power-on load of a blank fuse array,
   reads ID over APB and over the TAP bridge, and runs March C- with the done
   interrupt enabled. It checks done, fail, ``o_irq``, STATUS, INST_FAIL, every
@@ -265,8 +283,12 @@ and nothing has an initial value:
   1), and ``o_tdo_en`` at once (cycle 0), because ``i_trst_n`` clears the TDO
   stage without a clock. An output that becomes unknown again fails.
 
-``make xcheck`` runs March C- on instance 3 (64 words) and ``make gate`` on all
-eight macros. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
+``make xcheck`` runs March C- on instance 3 (64 words), once with each of the
+two reset sequences, and ``make gate`` on all eight macros. ``make xcheck-rtl``
+runs the same two cases on a Yosys elaboration of the RTL instead of the
+netlist, so the start from X can be checked without synthesis. Both pass on
+the current sources (51 checks each), while the sources before TRST acted
+without TCK fail the ``+tck_still`` run with ``o_pready`` unknown. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
 ``+expect_fail`` giving the instances that must fail.
 
 ``make gate-verilator`` runs the same bench with March C- on all eight macros
@@ -279,7 +301,7 @@ outputs pass trivially there and only Icarus covers the start from X. The
 model takes about 20 minutes to build and is rebuilt only when an input
 changes, and a run takes a few seconds.
 
-.. list-table:: Results on the synthesized netlist of the layout top (101,710 cells)
+.. list-table:: Results on the synthesized netlist of the layout top (101,710 cells), before the registered return trees, the pipelined register access and TRST without TCK
    :header-rows: 1
 
    * - Run
@@ -670,6 +692,15 @@ Suites of the option units
        alone, together and overlapping, each followed by a read of 62
        registers against their reset values.
      - default
+   * - test-harden
+     - March C- on the 4,096-word instance returning garbage on every read in
+       count mode within 10N + 64, FAIL_COUNT read by both hosts while one
+       instance is popped every cycle, a TAP LOAD, START or UPDATE against an
+       APB START, LOAD or CAPTURE swept over their offsets, an ABORT served
+       right after a START from the other host with every result register
+       read 0, a core reset with TCK still and TRST low from power-up, and a
+       TRST pulse with TCK stopped followed by TMS 0, 1, 0, 0 into Shift-DR
+     - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with
        faults against the model and every register and port of the absent
@@ -765,10 +796,11 @@ that.
          chain, and each answer to the fuse controller comes only when asked
      - k-induction of depth 8 (``smtbmc yices``), about 65 s
    * - hold, hold_tree
-     - two wrappers (1 bit, 2 rows) with their fail FIFOs of 16 entries,
-       the fabric and the root register. hold has two instances (W = 12),
-       and hold_tree has nine, with the two wrappers in different leaves of a
-       two-level tree (W = 13, the max build's window)
+     - two wrappers (1 bit, 2 rows) with their fail FIFOs of W + P entries
+       and registered hold requests, the fabric and the root register. hold
+       has two instances (W = 13, 17 entries), and hold_tree has nine, with
+       the two wrappers in different leaves of a two-level tree (W = 14, 19
+       entries, the max build's window)
      - * no push into a full FIFO, even when the collector never pops
        * the watched compare result leaves its FIFO with exactly the pop that
          its place predicts, and no other pop carries its tag
@@ -785,26 +817,42 @@ that.
          wrapper at another time
        * a hold request makes every wrapper see idle slots
          RETURN_LAT + 1 + FABRIC_LAT cycles later
-       * fail flags and hold return in RETURN_LAT
+       * fail flags and hold return in RETURN_LAT, and the collector's hold
+         reaches the root register in one cycle
      - PDR, about 16 s
+   * - fabric_tree
+     - the registered fan-out and OR trees of nine wrappers (two levels)
+       carrying count requests and answers, each wrapper answering from a
+       register
+     - * every count request reaches every wrapper exactly FABRIC_LAT cycles
+         later, and only the addressed wrapper answers
+       * the answer reaches the root count_lat() cycles after the request,
+         the value of the one driver
+     - PDR
    * - collector
-     - fail collector of three wrappers, log of 16 records
-     - every fail popped once, log within 16 records, stop at the Nth
-       record, progress in count mode, and ``LOG_OVERFLOW`` and
+     - fail collector of three wrappers with the record path modelled at its
+       fixed latency, log of 16 records
+     - every fail popped once, records back in request order with none lost
+       or duplicated, one send per cycle, the tag aligned with its slot, log
+       within 16 records, stop at the Nth record only with the record path
+       empty, progress in count mode, and ``LOG_OVERFLOW`` and
        ``LOG_TOTAL`` never fall until the next pass, so they hold at all ones
      - k-induction of depth 4 (``smtbmc yices``), about 18 s
    * - bridge
      - TCK and core halves of the register bridge, TCK at most one sixth of
-       the core clock, either side reset at any time
-     - a TCK request is performed at most once, no request is invented, and
-       a response that claims no reset answers exactly the watched request
+       the core clock, either side reset at any time, TRST falling between
+       clock edges and clearing the TCK side at once
+     - a TCK request is performed at most once, no request is invented, the
+       request is low while TRST holds the TCK side, and a response that
+       claims no reset answers exactly the watched request
      - PDR, about 80 s
    * - fifo, regfile, fuse_port
      - FIFO primitive of 5 entries, register file arbiter with START writes
        and run ends at any time, fuse macro port with lengths 1 to 8
      - * FIFO order, count and flags
-       * one grant, no starvation, grant order, and ``RUN_CYCLES`` stays at
-         all ones until the next START
+       * one access in flight, the answer exactly R cycles after service, no
+         starvation, no START accepted while an owner is busy, and
+         ``RUN_CYCLES`` stays at all ones until the next START
        * sense and program apart, exact pulses, one result per operation
      - PDR, a few seconds each
 

@@ -1,9 +1,9 @@
 # Coesfeld-MBIST
 
-Version 1.0, the version field of the ID register (0x434D4210). Every unit of the pnr build is
-laid out and routed with no DRC violation and no negative slack (`make pnr`). The sequencer's
-layout is from the sources before its last two changes (see the layout section and
-`doc/known_issues.rst`).
+Version 1.0, the version field of the ID register (0x434D4210). The release hardening (registered
+return trees from the wrappers, pipelined register access and TRST acting without TCK) is in the
+RTL and passes the tests below. Its layouts are not complete: the units routed again and the
+ones still to be routed are listed in the layout section and in `doc/known_issues.rst`.
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
@@ -50,10 +50,14 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 
 ## Features
 
-- TAP with BYPASS, IDCODE and a register-access instruction with a 44-bit data register,
-  asynchronous TRST, and a four-phase bridge that never invents or repeats a request across a
-  one-sided reset.
-- APB4 slave and register file with round-robin arbitration between the two masters.
+- TAP with BYPASS, IDCODE and a register-access instruction with a 44-bit data register, and a
+  four-phase bridge that never invents or repeats a request across a one-sided reset. TRST
+  clears the controller, the IR and the bridge's TCK handshake state without a TCK edge, so no
+  order between TRST and the core resets is needed and TCK may stay still at power-up.
+- APB4 slave and register file with round-robin arbitration between the two masters. Register
+  access is pipelined: every unit that owns registers takes the request into a register and
+  answers from one at a fixed latency, one access is in flight at a time, and an APB transfer
+  has R = 3 + 2 x FABRIC_LAT wait states (5 in the default build).
 - Sequencer with a 64-entry loadable microcode store and a ROM holding March C-, March RAW,
   a checkerboard test and a 2^i address-decoder pass. Elements with up to eight operations,
   direction, order, linear, complement and 2^i addressing, hammer writes, background loops
@@ -64,10 +68,14 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 - Memory wrapper per instance: own bank, row and column counters with non-power-of-two
   rows, physical backgrounds through bit and column scramble tables, registered stimulus,
   expected-data pipeline for read latency 1 to 3, pipelined 144-bit compare, byte masks and
-  ECC bypass, saturating fail counter, 16-entry fail FIFO and the applied repair register.
+  ECC bypass, saturating fail counter, a fail FIFO of W + P entries (17 in the default build,
+  19 in max) with a registered hold request, and the applied repair register.
 - Fail capture: collector with a vector FIFO, 16-record log, saturating overflow counter,
   count mode and stop on the Nth fail with resume, so that a stopped run sees the same memory
-  operations and fails as a straight one.
+  operations and fails as a straight one. Pops reach the wrappers through a registered fan-out,
+  the popped entry returns up a registered OR tree, and FAIL_COUNT reads return through a tree
+  of their own, so nothing wider than one record enters the centre and every wrapper output
+  leaves a register.
 - Redundancy analysis per instance: must-repair on accumulated distinct cells, a fault store of
   2 x spare rows x spare columns entries, seeding from the applied repair, and a sequential
   exhaustive search after the group ends that never delays the run's done.
@@ -120,7 +128,8 @@ changed line reaches.
 | `make synth` | ASAP7 synthesis and post-synthesis timing of the default and max builds (`make synth-default`, `make synth-max`), outside CI |
 | `make synth-pnr` | synthesis and post-synthesis timing of the layout top with its eight macros, outside CI |
 | `make pnr` | OpenROAD flow on ASAP7 unit by unit (see below) and `scripts/pnr_report.py` over its reports, outside CI |
-| `make xcheck`, `make gate` | March C- on one macro (`xcheck`) or all eight (`gate`) of the synthesized layout top in Icarus, started from X, with every control output checked after reset, outside CI |
+| `make xcheck`, `make gate` | March C- on one macro (`xcheck`) or all eight (`gate`) of the synthesized layout top in Icarus, started from X, with every control output checked after reset, outside CI. `xcheck` runs once with TCK running and once with TCK still from power-up |
+| `make xcheck-rtl` | the two `xcheck` runs on a Yosys elaboration of the RTL instead of the netlist, outside CI |
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
@@ -140,30 +149,34 @@ lays the block out unit by unit from the same `syn/config.mk` and `syn/constrain
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-Every unit is routed with no DRC violation and no negative slack at either corner, and
-`scripts/pnr_report.py` passes every one of them. The units marked 1.0 were laid out from the
-sources of this release, or from earlier sources whose synthesized logic is the same (only
-assertions and comments changed since). The sequencer was laid out from the sources before
-its counters saturated and before the retest pass kept its clear slot under an ABORT, which add
-a comparator and a gate. A layout of the sequencer takes about two hours on two cores.
+The rows marked "before hardening" were laid out from the 1.0 sources before the registered
+return trees, the pipelined register access and TRST without TCK, with the port budgets of that
+time, and every one of them routed with no DRC violation and no negative slack at either corner
+(`scripts/pnr_report.py` passed them all). They are kept as the last figures of those units,
+not as figures of the current sources. The current `syn/constraints.sdc` budgets every port by
+the side that has its logic (see `syn/timing.rst`). The sequencer's logic did not change, and it
+was routed from the current sources under the earlier budgets (row "current, earlier budgets"),
+with no DRC violation and no negative slack. Under the current budgets a layout of the sources
+before the last change of the port tables failed by -421.3 ps on the combinational path from
+`i_capture_idle` to `o_grp_next`, which that table still classed as split on both ends.
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | before 1.0 | 19,106 | 2,876.9 | 41.7 % | +443.4 / +23.0 | +685.6 / +45.3 | 0 | 17,994, none unrouted | `make pnr-cmb_sequencer` |
-| cmb_scheduler | 1.0 | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
-| cmb_collector | 1.0 | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
-| cmb_regfile | 1.0 | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
-| cmb_tap_access | 1.0 | 1,265 | 177.0 | 44.0 % | +1,212.0 / +67.9 (TCK +3,727.8 / +66.2) | +1,404.1 / +34.0 (TCK +3,874.8 / +33.6) | 0 | 1,138, none unrouted | `make pnr-cmb_tap_access` |
-| cmb_apb_slave | 1.0 | 433 | 47.7 | 58.0 % | +548.1 / +44.4 | +734.5 / +50.8 | 0 | 451, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | 1.0 | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
-| cmb_fuse_ctrl | 1.0 | 8,280 | 1,103.5 | 41.7 % | +274.0 / +36.2 | +619.8 / +47.5 | 0 | 7,837, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | 1.0 | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
-| cmb_chain_ctrl | 1.0 | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
-| cmb_chain_tree | 1.0 | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | 1.0 | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | 1.0 | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | 1.0 | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
-| cmb_wrapper_7 | 1.0 | 9,306 | 1,277.4 | 42.8 % | +600.5 / +28.4 | +758.9 / +27.4 | 0 | 9,034, none unrouted | `make pnr-cmb_wrapper_7` |
+| cmb_sequencer | current, earlier budgets | 19,595 | 2,897.8 | 41.6 % | +343.7 / +42.4 | +696.7 / +45.5 | 0 | 18,476, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_scheduler | before hardening | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_collector | before hardening | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
+| cmb_regfile | before hardening | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
+| cmb_tap_access | before hardening | 1,265 | 177.0 | 44.0 % | +1,212.0 / +67.9 (TCK +3,727.8 / +66.2) | +1,404.1 / +34.0 (TCK +3,874.8 / +33.6) | 0 | 1,138, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | before hardening | 433 | 47.7 | 58.0 % | +548.1 / +44.4 | +734.5 / +50.8 | 0 | 451, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | before hardening | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | before hardening | 8,280 | 1,103.5 | 41.7 % | +274.0 / +36.2 | +619.8 / +47.5 | 0 | 7,837, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | before hardening | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | before hardening | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | before hardening | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | before hardening | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | before hardening | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | before hardening | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | before hardening | 9,306 | 1,277.4 | 42.8 % | +600.5 / +28.4 | +758.9 / +27.4 | 0 | 9,034, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
@@ -178,10 +191,11 @@ names the target that measured each figure.
 |---|---|---|---|
 | March C- on instance 0 alone (4,096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
 | March C- on instances 0 to 3 in one group (4,096, 2,048, 1,024 and 512 words) | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
-| March C- with fails logged, alone and in the group | 41,024 and 41,044 | 40,980 and 40,979 | `make test` (test-diag) |
+| March C- with fails logged, alone and in the group | 41,024 and 41,046 | 40,982 and 40,980 | `make test` (test-diag) |
+| March C- in count mode on the 4,096-word instance returning garbage on every read (20,480 failing reads) | at most 10N + 64 = 41,024 | 40,980 | `make test` (test-harden) |
 | March C- on 4,096 words, sequencer alone, default and max builds | at most 41,024 | 40,977 and 40,978 | `make test` (unit-seq) |
-| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,395 | `make test` (test-max-big) |
-| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,035 | `make test` (test-max-all) |
+| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,379 | `make test` (test-max-big) |
+| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,019 | `make test` (test-max-all) |
 | March C- on the eight fakeram models of the layout top (deepest 2,048 words) | at most 10N + 64 = 20,544 | 20,498 | `make test` (test-pnr) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (4,992 detected, the 8 misses printed) | `make test` (test-campaign-model) |
 | RTL against the reference model on the same 5,000 faults in 157 runs, plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
@@ -191,10 +205,10 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 11 of 11 proved, 11 of 11 benches pass (sim-seq run alone after its last change) | `make formal` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved, 12 of 12 benches pass | `make formal` |
 | mutant table, 50 active rows of 58 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 99.0 % of line points (697 of 704), 96.8 % of branch points (767 of 792), 18 of 18 cover points hit | `make coverage` |
-| hold protocol model, 2 wrappers | no error, no deadlock | 1,412,439 states, no error, every state reaches idle | `make model` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (732 of 742), 97.3 % of branch points (841 of 864), 18 of 18 cover points hit | `make coverage` |
+| hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (161,428 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,125.1 ps, command tree +1,226.7 ps | `make synth-default` |
 | max build after synthesis (478,652 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
 | layout top with its eight macros after synthesis (102,163 cells), the same slacks | 0 or more | setup +1,141.6 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
