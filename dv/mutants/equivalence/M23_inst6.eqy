@@ -30,10 +30,12 @@ gold-nomatch u_cmp.c2_flag_r
 gold-nomatch u_cmp.o_fail_flag
 gold-nomatch u_cmp.count_*
 gold-nomatch u_cmp.o_fail_count
+gold-nomatch fail_count
+gold-nomatch cnt_r
 gold-nomatch g_fifo.u_fifo.*i_push
 
 [collect *]
-group o_fail_*
+group o_fail_* o_cnt
 group * \1
 
 # Induction closes the unchanged partitions in one yosys run each, and pdr
