@@ -70,6 +70,16 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
+* The replay cases of test-diag-max and test-diag-replay-* bound the extra
+  cycles of a stopped run at its end by the records the straight run counted
+  after the last stop plus ``FABRIC_LAT``. The upper bound assumes the
+  stopped run is not behind the straight one at its last stop, and the lower
+  bound of 0 holds in every case run but is not derived from the
+  specification. The looser bound that the specification allows in every
+  case is ``LOG_OVERFLOW`` + ``FABRIC_LAT``.
+* ``doc/hold_protocol.rst`` gives the rise of ``STATUS.stopped`` once as the
+  cycle after DRAIN cycles of stop hold and once as DRAIN + 1 cycles after
+  the stop hold at the earliest. The RTL and test-diag follow the second.
 
 Mutants
 =======
@@ -82,6 +92,11 @@ Mutants
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,
   and M58 gives every level of the command tree one node per instance, which
   the tree's check of a single root node rejects.
+* The draw takes its lines from the unit folders (``rtl/core``, ``rtl/wrap``,
+  ``rtl/diag``, ``rtl/repair``, ``rtl/rom``), so the new registered fan-out
+  and OR trees in ``rtl/prim`` have no mutant rows, like the other
+  primitives. Their faults are covered by unit-wrap, unit-diag and the
+  ``fabric_tree`` proof only.
 * A row is applied to the line nearest its recorded number that holds its old
   text. Where that text occurs more than once in a file, an edit above the row
   can move it onto another copy, so the line numbers of such rows must be
