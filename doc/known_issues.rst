@@ -15,11 +15,13 @@ Checks not run yet
   the sources of every row. The other units need a new layout, the
   collector, the wrappers and the register file above all, because their
   ports changed.
-* ``make synth-default``, ``make synth-max`` and ``make synth-pnr`` figures
-  in the README are from the sources before these changes unless the table
-  says otherwise, and ``make xcheck`` and ``make gate`` on a new netlist
-  likewise. ``make xcheck-rtl`` runs the gate bench on a Yosys elaboration of
-  the RTL, with TCK running and with TCK still from power-up, and passes.
+* ``make synth-max`` was not run on these sources, and ``make gate`` (all
+  eight macros, about half an hour in Icarus) was not run on the new netlist
+  of ``make synth-pnr``. Their figures in the README are from the sources
+  before the hardening and say so. ``make synth-default`` and
+  ``make synth-pnr`` were run on the current sources. ``make xcheck-rtl``
+  runs the gate bench on a Yosys elaboration of the RTL, with TCK running
+  and with TCK still from power-up, and passes.
 
 Timing
 ======

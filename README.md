@@ -144,7 +144,7 @@ candidate, took 1,100 seconds on the 8-core CI machine.
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-102,163 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+107,039 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
@@ -206,11 +206,11 @@ names the target that measured each figure.
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved, 12 of 12 benches pass | `make formal` |
-| mutant table, 50 active rows of 58 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
+| mutant table, 50 active rows of 61 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (732 of 742), 97.3 % of branch points (841 of 864), 18 of 18 cover points hit | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
-| default build after synthesis (161,428 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,125.1 ps, command tree +1,226.7 ps | `make synth-default` |
-| max build after synthesis (478,652 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
-| layout top with its eight macros after synthesis (102,163 cells), the same slacks | 0 or more | setup +1,141.6 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| default build after synthesis (167,499 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +905.3 ps, hold +36.7 ps | `make synth-default` |
+| max build after synthesis (478,652 cells), the same slacks, sources before the hardening (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
+| layout top with its eight macros after synthesis (107,039 cells), the same slacks | 0 or more | setup +1,134.0 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
-| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
+| March C- on all eight macros of the synthesized layout top in Icarus, started from X, netlist before the hardening (not run again) | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
