@@ -19,7 +19,8 @@ Checks not run yet
   eight macros, about half an hour in Icarus) was not run on the new netlist
   of ``make synth-pnr``. Their figures in the README are from the sources
   before the hardening and say so. ``make synth-default`` and
-  ``make synth-pnr`` were run on the current sources. ``make xcheck-rtl``
+  ``make synth-pnr`` were run on the current sources, and ``make xcheck``
+passes both its runs on the new netlist. ``make xcheck-rtl``
   runs the gate bench on a Yosys elaboration of the RTL, with TCK running
   and with TCK still from power-up, and passes.
 

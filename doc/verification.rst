@@ -338,6 +338,11 @@ changes, and a run takes a few seconds.
        two ID fails. Earlier netlist as above.
      - 24,516
 
+On the netlist of the current sources (``make synth-pnr``, 107,039 cells)
+``make xcheck`` passes 51 checks in each of its two runs, with TCK running and
+with TCK still from power-up, and March C- on instance 3 takes 658 cycles in
+both. ``make gate`` was not run on that netlist.
+
 The C++ harness does not run the netlist.
 
 Cover points

@@ -133,13 +133,13 @@ changed line reaches.
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
-use. The last run, from a fresh clone with an empty HOME on two cores of this machine, took
-82 minutes and 150.6 CPU minutes (test 101.2, mutants 38.1, formal 8.2, lint and elab 2.9,
-coverage 0.2), and its disk use peaked 4.2 GB above the start. It passed 4,149 checks and failed
-one, the random Verilator bench of the sequencer proof (sim-seq), on an assertion that assumed
-the fabric's hold. That assertion now sits in `cmb_top`, where the fabric drives the hold, and
-sim-seq, unit-seq, test-top and test-retest-abort pass with it. The run before, on the release
-candidate, took 1,100 seconds on the 8-core CI machine.
+use. The last run, from a fresh clone with an empty HOME on six cores of this machine (a layout
+used the other two, and synthesis and `make xcheck` ran at low priority on the same six), took
+1,063 seconds and 92.9 CPU minutes (test 69.7, mutants 16.6, formal 4.9, lint and elab 1.6,
+coverage 0.1), and its disk use peaked 3.2 GB above the start. It passed 4,266 checks and failed
+none. The run was not timed on two cores on these sources. The run before it on the same
+sources failed only the eqy proofs of mutants M18 and M23, whose partitions had not followed the
+new count register, and both proofs pass since.
 
 ## Layout
 
@@ -212,5 +212,5 @@ names the target that measured each figure.
 | default build after synthesis (167,499 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +905.3 ps, hold +36.7 ps | `make synth-default` |
 | max build after synthesis (478,652 cells), the same slacks, sources before the hardening (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
 | layout top with its eight macros after synthesis (107,039 cells), the same slacks | 0 or more | setup +1,134.0 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
-| March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
+| March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
 | March C- on all eight macros of the synthesized layout top in Icarus, started from X, netlist before the hardening (not run again) | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
