@@ -11,7 +11,8 @@ Checks not run yet
 * ``make pnr`` has not been run on the sources with the registered return
   trees, the pipelined register access and TRST acting without TCK. Only the
   sequencer, whose logic did not change, was routed again with the new port
-  budgets of ``syn/constraints.sdc``. The layout table of the README names
+  budgets of ``syn/constraints.sdc`` (no DRC violation, +45.1 ps at the slow
+  corner from its state register to ``o_busy``). The layout table of the README names
   the sources of every row. The other units need a new layout, the
   collector, the wrappers and the register file above all, because their
   ports changed.

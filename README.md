@@ -155,14 +155,16 @@ time, and every one of them routed with no DRC violation and no negative slack a
 (`scripts/pnr_report.py` passed them all). They are kept as the last figures of those units,
 not as figures of the current sources. The current `syn/constraints.sdc` budgets every port by
 the side that has its logic (see `syn/timing.rst`). The sequencer's logic did not change, and it
-was routed from the current sources under the earlier budgets (row "current, earlier budgets"),
-with no DRC violation and no negative slack. Under the current budgets a layout of the sources
-before the last change of the port tables failed by -421.3 ps on the combinational path from
-`i_capture_idle` to `o_grp_next`, which that table still classed as split on both ends.
+was routed from the current sources and port budgets (row "current") with no DRC violation and
+no negative slack. Its least margin, +45.1 ps at the slow corner, is from its state register to
+`o_busy`, which only an assertion of the register file reads, so the port tables leave it the
+budget of a port registered on the other side. A layout under an earlier draft of the port
+tables, which classed `i_capture_idle` as split, failed by -421.3 ps on the combinational path
+from `i_capture_idle` to `o_grp_next`.
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | current, earlier budgets | 19,595 | 2,897.8 | 41.6 % | +343.7 / +42.4 | +696.7 / +45.5 | 0 | 18,476, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_sequencer | current | 19,640 | 2,900.8 | 41.6 % | +45.1 / +46.0 | +210.6 / +38.7 | 0 | 18,514, none unrouted | `make pnr-cmb_sequencer` |
 | cmb_scheduler | before hardening | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
 | cmb_collector | before hardening | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
 | cmb_regfile | before hardening | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
