@@ -137,12 +137,12 @@ precedence over count mode, so a stop-mode run never counts overflow. The collec
 MODE.stop_en and MODE.stop_n at the pass start, so a MODE write between runs never raises a
 stop hold while idle.
 
-STATUS.stopped rises once the stop hold has been asserted for DRAIN = ARRIVE_LAT + 2 cycles
-(13 or 14), which covers the last slot's return, and no pop or record is in flight. It is set
-in the cycle after both hold, DRAIN + 1 cycles after the stop hold at the earliest. The
-record of the Nth request arrives record_lat() + 1 cycles after the decision, well inside
-DRAIN, but the check on the record path stays because the model shows that a RESUME may
-otherwise clear a record on its way (T11).
+STATUS.stopped rises DRAIN + 1 cycles after the first cycle of the stop hold at the earliest,
+with DRAIN = ARRIVE_LAT + 2 (13 or 14), which covers the last slot's return. It rises later
+while a pop or a record is still in flight. The record of the Nth request arrives
+record_lat() + 1 cycles after the decision, well inside DRAIN, but the check on the record
+path stays because the model shows that a RESUME may otherwise clear a record on its way
+(T11).
 
 RESUME is accepted only while STATUS.stopped is set. It clears the log count and the stopped
 bit, and the collector continues with the next pending bit, which may be the rest of a

@@ -81,10 +81,6 @@ Test results
   bound of 0 holds in every case run but is not derived from the
   specification. The looser bound that the specification allows in every
   case is ``LOG_OVERFLOW`` + ``FABRIC_LAT``.
-* ``doc/hold_protocol.rst`` gives the rise of ``STATUS.stopped`` once as the
-  cycle after DRAIN cycles of stop hold and once as DRAIN + 1 cycles after
-  the stop hold at the earliest. The RTL and test-diag follow the second.
-
 Mutants
 =======
 
