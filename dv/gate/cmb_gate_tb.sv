@@ -108,26 +108,21 @@ module cmb_gate_tb;
   logic [N-1:0] macro_ce;
   logic [N-1:0] macro_we;
 
-  assign macro_ce = {
-    u_pnr.\g_mem[7].g_2048x39.u_ram .ce_in,
-    u_pnr.\g_mem[6].g_128x64.u_ram .ce_in,
-    u_pnr.\g_mem[5].g_128x64.u_ram .ce_in,
-    u_pnr.\g_mem[4].g_64x21.u_ram .ce_in,
-    u_pnr.\g_mem[3].g_64x21.u_ram .ce_in,
-    u_pnr.\g_mem[2].g_256x32.u_ram .ce_in,
-    u_pnr.\g_mem[1].g_256x32.u_ram .ce_in,
-    u_pnr.\g_mem[0].g_256x32.u_ram .ce_in
-  };
-  assign macro_we = {
-    u_pnr.\g_mem[7].g_2048x39.u_ram .we_in,
-    u_pnr.\g_mem[6].g_128x64.u_ram .we_in,
-    u_pnr.\g_mem[5].g_128x64.u_ram .we_in,
-    u_pnr.\g_mem[4].g_64x21.u_ram .we_in,
-    u_pnr.\g_mem[3].g_64x21.u_ram .we_in,
-    u_pnr.\g_mem[2].g_256x32.u_ram .we_in,
-    u_pnr.\g_mem[1].g_256x32.u_ram .we_in,
-    u_pnr.\g_mem[0].g_256x32.u_ram .we_in
-  };
+  `define CMB_GATE_MACRO_PIN(pin) { \
+    u_pnr.\g_mem[7].g_2048x39.u_ram .pin, \
+    u_pnr.\g_mem[6].g_128x64.u_ram .pin, \
+    u_pnr.\g_mem[5].g_128x64.u_ram .pin, \
+    u_pnr.\g_mem[4].g_64x21.u_ram .pin, \
+    u_pnr.\g_mem[3].g_64x21.u_ram .pin, \
+    u_pnr.\g_mem[2].g_256x32.u_ram .pin, \
+    u_pnr.\g_mem[1].g_256x32.u_ram .pin, \
+    u_pnr.\g_mem[0].g_256x32.u_ram .pin \
+  }
+
+  assign macro_ce = `CMB_GATE_MACRO_PIN(ce_in);
+  assign macro_we = `CMB_GATE_MACRO_PIN(we_in);
+
+  `undef CMB_GATE_MACRO_PIN
 
   // CONTROL OUTPUTS
   // Bit k of watched is named names[k]. A core output must be known after the

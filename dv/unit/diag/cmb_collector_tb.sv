@@ -560,6 +560,24 @@ module cmb_collector_tb
     end
   endtask
 
+  // A whole run at the given read and fail rates, polled or not, with its log checked
+  task automatic full_run(input int read, input int fail, input bit stop_en, input int stop_n,
+                          input int slots, input bit poll);
+    read_pct = read;
+    fail_pct = fail;
+    start_run(stop_en, stop_n, slots);
+    if (poll) poll_en = 1;
+    finish_run(500000);
+    check_end(1);
+  endtask
+
+  task automatic abort_to_end();
+    host(OP_ABORT, '0);
+    wait_host();
+    while (!run_done) tick();
+    check_end(0);
+  endtask
+
   task automatic end_case();
     if (errors == 0) begin
       n_pass++;
@@ -576,7 +594,8 @@ module cmb_collector_tb
   // CASES
   initial begin
     int seed;
-    int slots;
+    int read;
+    int fail;
     seed = SEED;
     void'($urandom(seed));
     clear_models();
@@ -590,79 +609,44 @@ module cmb_collector_tb
     end_case();
 
     case_name = "count_random";
-    read_pct  = 70;
-    fail_pct  = 6;
     garbage   = '0;
-    start_run(0, 16, 600);
-    poll_en = 1;
-    finish_run(500000);
-    check_end(1);
+    full_run(70, 6, 0, 16, 600, 1);
     end_case();
 
     // One memory failing every read drains at full rate and never holds
     case_name = "count_garbage";
-    read_pct = 100;
-    fail_pct = 0;
     garbage = '0;
     garbage[NUM_INST-1] = 1'b1;
-    slots = 400;
-    start_run(0, 16, slots);
-    finish_run(500000);
-    check_end(1);
+    full_run(100, 0, 0, 16, 400, 0);
     if (hold_cycles != 0 || wrap_hold_cycles != 0) error("hold raised by a single failing memory");
     end_case();
 
     case_name = "count_dense";
-    read_pct  = 90;
-    fail_pct  = 60;
     garbage   = '0;
-    start_run(0, 16, 300);
-    poll_en = 1;
-    finish_run(500000);
-    check_end(1);
+    full_run(90, 60, 0, 16, 300, 1);
     end_case();
 
     case_name = "stop_random";
-    for (int n = 1; n <= 16; n += 5) begin
-      read_pct = 70;
-      fail_pct = 12;
-      start_run(1, n, 300);
-      poll_en = 1;
-      finish_run(500000);
-      check_end(1);
-    end
+    for (int n = 1; n <= 16; n += 5) full_run(70, 12, 1, n, 300, 1);
     end_case();
 
     case_name = "stop_dense";
-    read_pct  = 100;
-    fail_pct  = 0;
     garbage   = '0;
     for (int i = 0; i < NUM_INST && i < 3; i++) garbage[i] = 1'b1;
-    start_run(1, 16, 120);
-    finish_run(500000);
-    check_end(1);
+    full_run(100, 0, 1, 16, 120, 0);
     end_case();
 
     // Every instance fails on every read and the stop comes before the first
     // vector is consumed, so only the vector hold keeps its FIFO from overflowing.
     case_name = "stop_all_fail";
-    read_pct  = 100;
-    fail_pct  = 0;
     garbage   = '1;
-    start_run(1, (NUM_INST > 16) ? 16 : ((NUM_INST > 2) ? NUM_INST - 2 : 1), 120);
-    finish_run(500000);
-    check_end(1);
+    full_run(100, 0, 1, (NUM_INST > 16) ? 16 : ((NUM_INST > 2) ? NUM_INST - 2 : 1), 120, 0);
     garbage = '0;
     end_case();
 
     case_name = "stop_one_burst";
-    read_pct  = 80;
-    fail_pct  = 40;
     garbage   = '0;
-    start_run(1, 1, 100);
-    poll_en = 1;
-    finish_run(500000);
-    check_end(1);
+    full_run(80, 40, 1, 1, 100, 1);
     end_case();
 
     // ABORT once stopped, then a clean run
@@ -671,15 +655,9 @@ module cmb_collector_tb
     fail_pct  = 50;
     start_run(1, 1, 200);
     while (!stopped) tick();
-    host(OP_ABORT, '0);
-    wait_host();
-    while (!run_done) tick();
-    check_end(0);
+    abort_to_end();
     if (log_written != 1) error("log lost its record at the abort");
-    fail_pct = 5;
-    start_run(0, 16, 300);
-    finish_run(500000);
-    check_end(1);
+    full_run(100, 5, 0, 16, 300, 0);
     end_case();
 
     // ABORT while fails are pending in count mode
@@ -688,14 +666,8 @@ module cmb_collector_tb
     fail_pct  = 30;
     start_run(0, 16, 400);
     repeat ($urandom_range(60, 200)) tick();
-    host(OP_ABORT, '0);
-    wait_host();
-    while (!run_done) tick();
-    check_end(0);
-    fail_pct = 5;
-    start_run(1, 4, 300);
-    finish_run(500000);
-    check_end(1);
+    abort_to_end();
+    full_run(90, 5, 1, 4, 300, 0);
     end_case();
 
     // Core reset in mid-traffic, a read right after it, then a clean run
@@ -708,24 +680,18 @@ module cmb_collector_tb
     host(OP_READ_REG, REG_LOG_BASE + 10'd2);
     wait_host();
     if (u_dut.overflow_r != '0 || u_dut.total_r != '0) error("counters kept across reset");
-    fail_pct = 8;
-    start_run(1, 5, 300);
-    poll_en = 1;
-    finish_run(500000);
-    check_end(1);
+    full_run(90, 8, 1, 5, 300, 1);
     end_case();
 
     // Records across many pass starts on one seed
     case_name = "random_runs";
     for (int run = 0; run < 8; run++) begin
-      read_pct = $urandom_range(30, 100);
-      fail_pct = $urandom_range(1, 50);
-      garbage  = '0;
+      read = $urandom_range(30, 100);
+      fail = $urandom_range(1, 50);
+      garbage = '0;
       if ($urandom_range(3) == 0) garbage[$urandom_range(NUM_INST-1)] = 1'b1;
-      start_run(1'($urandom_range(1)), $urandom_range(1, 16), $urandom_range(50, 300));
-      poll_en = 1;
-      finish_run(500000);
-      check_end(1);
+      full_run(read, fail, 1'($urandom_range(1)), $urandom_range(1, 16), $urandom_range(50, 300),
+               1);
     end
     end_case();
 

@@ -24,24 +24,26 @@ int failed = 0;
 std::string current_case;
 int case_failures = 0;
 
-void fail(const char* format, ...) {
+void record_failure(const char* format, va_list args) {
   char text[512];
-  va_list args;
-  va_start(args, format);
   std::vsnprintf(text, sizeof(text), format, args);
-  va_end(args);
   if (case_failures < 8) std::printf("  %s: %s\n", current_case.c_str(), text);
   case_failures++;
 }
 
-void expect(bool ok, const char* format, ...) {
-  if (ok) return;
-  char text[512];
+void fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
-  std::vsnprintf(text, sizeof(text), format, args);
+  record_failure(format, args);
   va_end(args);
-  fail("%s", text);
+}
+
+void expect(bool ok, const char* format, ...) {
+  if (ok) return;
+  va_list args;
+  va_start(args, format);
+  record_failure(format, args);
+  va_end(args);
 }
 
 void begin_case(const std::string& name) {
@@ -435,20 +437,26 @@ class Bench {
     top->i_rst_n = 1;
   }
 
-  // Power-on reset with the macro holding the given array. Returns once the
-  // power-on load has ended.
-  void power_on(const fuse::Array& array) {
+  // Power-on reset of the given length with the macro holding the given
+  // array. Returns when the reset ends and the power-on load begins.
+  void start_power_on(const fuse::Array& array, uint64_t cycles) {
     macro.array = array;
     top->i_por_n = 0;
     top->i_rst_n = 0;
     chain.core_reset();
-    chain.applied.assign(spares.size(), RepairWord());
-    clock(4);
+    clock(cycles);
     top->i_por_n = 1;
     top->i_rst_n = 1;
     sense = 8;
     retry = 0x0303;
     begin_command(true);
+  }
+
+  // Power-on of the whole block, so the wrappers hold no repair. Returns once
+  // the power-on load has ended.
+  void power_on(const fuse::Array& array) {
+    chain.applied.assign(spares.size(), RepairWord());
+    start_power_on(array, 4);
     wait_irq();
   }
 
@@ -812,16 +820,7 @@ void case_power_on(Bench& bench, std::mt19937_64& random) {
 
   // A core reset in a paused rotation restarts the load from the pending flag.
   begin_case("core_reset_in_rotation");
-  bench.macro.array = image.raw;
-  bench.top->i_por_n = 0;
-  bench.top->i_rst_n = 0;
-  bench.chain.core_reset();
-  bench.clock(3);
-  bench.top->i_por_n = 1;
-  bench.top->i_rst_n = 1;
-  bench.sense = 8;
-  bench.retry = 0x0303;
-  bench.begin_command(true);
+  bench.start_power_on(image.raw, 3);
   while (!(bench.chain.open && !bench.chain.moving && bench.chain.targets.size() == 2)) {
     bench.tick();
   }
@@ -920,6 +919,20 @@ void check_program(Bench& bench, const std::vector<RepairWord>& source, uint32_t
   }
 }
 
+void random_sources(Bench& bench, std::mt19937_64& random) {
+  for (uint32_t i = 0; i < bench.num_inst(); ++i) {
+    bench.chain.source[i] = random_word(random, bench.spares[i]);
+  }
+}
+
+// A PROGRAM that must append a segment
+void program_written(Bench& bench, uint32_t qualify, const fuse::Array& before_array,
+                     const char* label, uint32_t shift = 0) {
+  expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
+  expect(bench.result() == 1, "result %u", bench.result());
+  check_program(bench, bench.chain.source, qualify, before_array, label, shift);
+}
+
 void case_program(Bench& bench, std::mt19937_64& random) {
   begin_case("program_blank_array");
   bench.timing(2, 2, 0x0200);
@@ -932,21 +945,15 @@ void case_program(Bench& bench, std::mt19937_64& random) {
   qualify |= 1u << (bench.num_inst() - 1);
   bench.top->i_prog_qualify = qualify;
   fuse::Array before = bench.macro.array;
-  expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
-  expect(bench.result() == 1, "result %u", bench.result());
-  check_program(bench, bench.chain.source, qualify, before, "blank array");
+  program_written(bench, qualify, before, "blank array");
   end_case();
 
   begin_case("program_append_then_load");
   qualify = 0b101 | (1u << (bench.num_inst() - 2));
-  for (uint32_t i = 0; i < bench.num_inst(); ++i) {
-    bench.chain.source[i] = random_word(random, bench.spares[i]);
-  }
+  random_sources(bench, random);
   bench.top->i_prog_qualify = qualify;
   before = bench.macro.array;
-  expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
-  expect(bench.result() == 1, "result %u", bench.result());
-  check_program(bench, bench.chain.source, qualify, before, "appended");
+  program_written(bench, qualify, before, "appended");
   bench.load(bench.macro.array, "load after two PROGRAMs");
   end_case();
 
@@ -955,33 +962,25 @@ void case_program(Bench& bench, std::mt19937_64& random) {
   begin_case("program_voided_append_position");
   qualify = 0b110;
   bench.top->i_prog_qualify = qualify;
-  for (uint32_t i = 0; i < bench.num_inst(); ++i) {
-    bench.chain.source[i] = random_word(random, bench.spares[i]);
-  }
+  random_sources(bench, random);
   bench.macro.array = fuse::Array{};
   const uint64_t header = fuse::encode((fuse::kHeaderTag << 16) | fuse::segment_length(2));
   uint32_t stray = 0;
   while ((header >> stray) & 1) stray++;
   bench.macro.array[0] = uint64_t(1) << stray;
   before = bench.macro.array;
-  expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
-  expect(bench.result() == 1, "result %u", bench.result());
+  program_written(bench, qualify, before, "voided position", 1);
   expect(fuse::is_void(bench.macro.array[0]), "append position not voided");
-  check_program(bench, bench.chain.source, qualify, before, "voided position", 1);
   end_case();
 
   begin_case("program_every_instance");
   qualify = (bench.num_inst() >= 32) ? 0xFFFFFFFFu : ((1u << bench.num_inst()) - 1);
-  for (uint32_t i = 0; i < bench.num_inst(); ++i) {
-    bench.chain.source[i] = random_word(random, bench.spares[i]);
-  }
+  random_sources(bench, random);
   bench.top->i_prog_qualify = qualify;
   bench.macro.array = fuse::Array{};
   before = bench.macro.array;
   bench.timing(1, 1, 0x0200);
-  expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
-  expect(bench.result() == 1, "result %u", bench.result());
-  check_program(bench, bench.chain.source, qualify, before, "every instance");
+  program_written(bench, qualify, before, "every instance");
   end_case();
 
   // A verify failure in a record word still closes the rotation, and no

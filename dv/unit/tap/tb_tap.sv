@@ -370,6 +370,25 @@ module tb_tap;
     clock_tms(to_select);
   endtask
 
+  // From Test-Logic-Reset by TMS 0, 1, 0, 0 into the IDCODE scan, ends in
+  // Run-Test/Idle. The controller state after each of the four TMS edges is
+  // returned in walk[0] to walk[3].
+  task automatic idcode_from_reset(output bit [3:0][3:0] walk, output bit [31:0] idcode);
+    bit [31:0] dout;
+    clock_tms(1'b0);
+    walk[0] = dut_state();
+    clock_tms(1'b1);
+    walk[1] = dut_state();
+    clock_tms(1'b0);
+    walk[2] = dut_state();
+    clock_tms(1'b0);
+    walk[3] = dut_state();
+    for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    idcode = dout;
+  endtask
+
   // REGISTER ACCESS HOST
   bit [15:0] next_tag;
   bit issued[bit [15:0]];
@@ -757,8 +776,9 @@ module tb_tap;
   endtask
 
   task automatic test_async_trst();
-    bit [63:0] dout;
-    bit        b;
+    bit [ 3:0][3:0] walk;
+    bit [31:0]      idcode;
+    bit             b;
     test_begin("async_trst_in_shift_dr");
     set_ir(INS_REGACC);
     clock_tms(1'b1);
@@ -776,18 +796,12 @@ module tb_tap;
     #(TCK_HALF / 4);
     trst_n = 1'b1;
     #(TCK_HALF);
-    clock_tms(1'b0);
-    expect_that(dut_state() == S_IDLE, "TMS 0 did not reach Run-Test/Idle");
-    clock_tms(1'b1);
-    expect_that(dut_state() == S_SELECT_DR, "TMS 1 did not reach Select-DR-Scan");
-    clock_tms(1'b0);
-    expect_that(dut_state() == S_CAPTURE_DR, "TMS 0 did not reach Capture-DR");
-    clock_tms(1'b0);
-    expect_that(dut_state() == S_SHIFT_DR, "TMS 0 did not reach Shift-DR");
-    for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
-    clock_tms(1'b1);
-    clock_tms(1'b0);
-    expect_that(dout[31:0] == TB_IDCODE, $sformatf("after TRST Shift-DR gave %08h", dout[31:0]));
+    idcode_from_reset(walk, idcode);
+    expect_that(walk[0] == S_IDLE, "TMS 0 did not reach Run-Test/Idle");
+    expect_that(walk[1] == S_SELECT_DR, "TMS 1 did not reach Select-DR-Scan");
+    expect_that(walk[2] == S_CAPTURE_DR, "TMS 0 did not reach Capture-DR");
+    expect_that(walk[3] == S_SHIFT_DR, "TMS 0 did not reach Shift-DR");
+    expect_that(idcode == TB_IDCODE, $sformatf("after TRST Shift-DR gave %08h", idcode));
     expect_after_tap_reset();
     test_end();
   endtask
@@ -1111,7 +1125,8 @@ module tb_tap;
 
   // TCK never runs until both core resets are over, with TRST low from power-up
   task automatic test_power_on_tck_still();
-    bit [63:0] dout;
+    bit [ 3:0][3:0] walk;
+    bit [31:0]      idcode;
     test_begin("power_on_with_tck_still");
     rst_pin_n = 1'b0;
     por_pin_n = 1'b0;
@@ -1140,15 +1155,9 @@ module tb_tap;
         "core side not idle after its reset with TCK still");
     trst_n = 1'b1;
     #(3 * TCK_HALF);
-    clock_tms(1'b0);
-    clock_tms(1'b1);
-    clock_tms(1'b0);
-    clock_tms(1'b0);
-    expect_that(dut_state() == S_SHIFT_DR, "TMS 0, 1, 0, 0 after power-up did not reach Shift-DR");
-    for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
-    clock_tms(1'b1);
-    clock_tms(1'b0);
-    expect_that(dout[31:0] == TB_IDCODE, $sformatf("first Shift-DR gave %08h", dout[31:0]));
+    idcode_from_reset(walk, idcode);
+    expect_that(walk[3] == S_SHIFT_DR, "TMS 0, 1, 0, 0 after power-up did not reach Shift-DR");
+    expect_that(idcode == TB_IDCODE, $sformatf("first Shift-DR gave %08h", idcode));
     expect_that(perf_log.size() == 0, "access performed before the first command");
     watch_no_req = 1'b0;
     expect_that(req_violations == 0, "request seen before the first command");
@@ -1180,10 +1189,11 @@ module tb_tap;
   // TRST pulse with TCK stopped in each state, a request held high in the
   // first round, then TMS 0, 1, 0, 0 and IDCODE
   task automatic test_trst_tck_stopped_every_state();
-    bit [63:0] dout;
-    bit [43:0] prior;
-    bit [15:0] tag;
-    int        count;
+    bit [ 3:0][3:0] walk;
+    bit [31:0]      idcode;
+    bit [43:0]      prior;
+    bit [15:0]      tag;
+    int             count;
     test_begin("trst_with_tck_stopped_in_every_state");
     for (int state = 0; state < 16; state++) begin
       tms_reset();
@@ -1222,19 +1232,12 @@ module tb_tap;
       trst_n = 1'b1;
       #(TCK_HALF);
 
-      clock_tms(1'b0);
-      clock_tms(1'b1);
-      clock_tms(1'b0);
-      clock_tms(1'b0);
+      idcode_from_reset(walk, idcode);
       expect_that(
-          dut_state() == S_SHIFT_DR, $sformatf(
-          "TMS 0, 1, 0, 0 after TRST in %s reached %s", state_name[state], state_name[dut_state()]
-          ));
-      for (int i = 0; i < 32; i++) tck_cycle(i == 31, 1'b0, dout[i]);
-      clock_tms(1'b1);
-      clock_tms(1'b0);
-      expect_that(dout[31:0] == TB_IDCODE, $sformatf(
-                  "after TRST in %s Shift-DR gave %08h", state_name[state], dout[31:0]));
+          walk[3] == S_SHIFT_DR, $sformatf(
+          "TMS 0, 1, 0, 0 after TRST in %s reached %s", state_name[state], state_name[walk[3]]));
+      expect_that(idcode == TB_IDCODE, $sformatf(
+                  "after TRST in %s Shift-DR gave %08h", state_name[state], idcode));
       if (state == 0) begin
         delay_min = 0;
         delay_max = 8;
