@@ -474,10 +474,16 @@ HR-5). Every row names the test or run that covers it.
        add up to the clock period.
      - high
      - Every owner registers the request and answers from a register, one
-       access is in flight, and APB inserts R wait states.
-     - unit-ctrl, unit-chain, unit-fuse, proofs ``regfile``, ``chain``,
-       ``fuse_walk``, test-access, test-meet, test-harden
-       (``tap_load_apb_start``)
+       access is in flight, and APB inserts R wait states. Every other
+       signal between units leaves a flop or enters one with no logic in
+       front, on at least one side. The group end, next group and done
+       leave flops one cycle after the drain, and each analysis takes its
+       seal from a flop.
+     - unit-ctrl, unit-chain, unit-fuse, unit-seq, proofs ``regfile``,
+       ``chain``, ``fuse_walk``, ``seq``, test-access, test-meet
+       (``abort_meets_seal``), test-retest-abort (``abort_at_seal``),
+       test-harden (``tap_load_apb_start``, ``abort_group_change_apb``,
+       ``abort_run_end``), the boundary audit of ``syn/timing.rst``
    * - RH-3
      - The TCK side of the bridge reset only on TCK edges, so the
        specification required ``i_trst_n`` low for four running TCK edges

@@ -1286,9 +1286,10 @@ run. A search still running from the previous run is dropped.
 The scheduler splits the selected instances into groups (see `Scheduler`_),
 and each group runs the whole program in turn. A group starts like a run
 does, with the program counter at its entry point, an empty loop stack,
-the LFSR at its seed and its own step count at 0. The run ends when the
-results of the last group's last slot are back. ``done`` rises and ``busy``
-falls in that cycle, ``RUN_CYCLES`` stops, and ``fail`` is set if
+the LFSR at its seed and its own step count at 0. The run ends once the
+results of the last group's last slot are back and the group has drained.
+``done`` rises and ``busy`` falls in the cycle given in
+`Slot pipeline and latencies`_, ``RUN_CYCLES`` stops, and ``fail`` is set if
 ``INST_FAIL`` is not 0.
 
 ``RUN_CYCLES`` is the number of cycles from the cycle in which START is
@@ -1783,11 +1784,18 @@ sequencer:
      - t + ``FABRIC_LAT`` + 10
    * - Hold raised by this slot's FIFO entry seen by the sequencer
      - t + ``FABRIC_LAT`` + 11
-   * - Group switch or done after the last slot
+   * - Drain of the group ends, when this is the group's last slot (cycle e)
      - t + ``FABRIC_LAT`` + 11 at the earliest
+   * - Analyses of the group sealed
+     - e + 2
+   * - Next group taken by the sequencer
+     - e + 2 at the earliest
+   * - ``done`` rises and ``busy`` falls, after the last group
+     - e + 2
 
-Only members of the current group act on slots. The group changes only with
-the pipeline drained.
+Held cycles and a busy fail capture can delay the end of a drain. Only
+members of the current group act on slots. The group changes only with the
+pipeline drained.
 
 Return paths
 ------------
@@ -2058,6 +2066,13 @@ Until then the verdict of an instance still searching reads "not run". A run
 with ``INST_SEL`` = 0 (error 6) raises it at once with every verdict "not
 run", and a ROM run leaves it at 0 with every verdict "not run". Verdict
 fields of instances at or above ``NUM_INST`` read 3.
+
+The analyses of a group are sealed two cycles after the group has drained
+(cycle e + 2 in `Slot pipeline and latencies`_), when its program ran to the
+end. The drain that ends a ROM run, a run with ``INST_SEL`` = 0 or a group
+stopped by an error seals nothing. An ABORT accepted before cycle e leaves
+the group unsealed. One accepted in cycle e or later lets the group seal, and
+the run still ends aborted.
 
 A run that ends aborted or with errors 1 to 5 leaves ``RA_STATUS.valid`` at 0
 until the next START, because its passes did not finish and a verdict of a
@@ -2738,8 +2753,8 @@ cycle D:
   cycle D + 1. Unselected ROMs stay functional.
 * Address a of every selected ROM is read in cycle S + ``FABRIC_LAT`` + 4 + a.
   The address bits at or above the ROM's own address width are 0.
-* ``RUN_CYCLES`` = D - S = the deepest selected depth + ``FABRIC_LAT`` + 14,
-  which is 1,039 for the ROM of the default build.
+* ``RUN_CYCLES`` = D - S = the deepest selected depth + ``FABRIC_LAT`` + 15,
+  which is 1,040 for the ROM of the default build.
 
 ROM results
 -----------

@@ -8,37 +8,19 @@ lands and its tests pass.
 Checks not run yet
 ==================
 
-* ``make pnr`` has not been run on the sources with the registered return
-  trees, the pipelined register access and TRST acting without TCK. Only the
-  sequencer, whose logic did not change, was routed again with the new port
-  budgets of ``syn/constraints.sdc`` (no DRC violation, +45.1 ps at the slow
-  corner from its state register to ``o_busy``). The layout table of the README names
-  the sources of every row. The other units need a new layout, the
-  collector, the wrappers and the register file above all, because their
-  ports changed.
-* ``make synth-max`` was not run on these sources, and ``make gate`` (all
-  eight macros, about half an hour in Icarus) was not run on the new netlist
-  of ``make synth-pnr``. Their figures in the README are from the sources
-  before the hardening and say so. ``make synth-default`` and
-  ``make synth-pnr`` were run on the current sources, and ``make xcheck``
-passes both its runs on the new netlist. ``make xcheck-rtl``
-  runs the gate bench on a Yosys elaboration of the RTL, with TCK running
-  and with TCK still from power-up, and passes.
+* ``make pnr`` is being run again on the current sources, unit by unit. The
+  layout table of the README names the sources of every row, and a row from
+  earlier sources says so.
+* ``make synth-default``, ``make synth-pnr``, ``make synth-max``,
+  ``make xcheck`` and ``make gate`` were not run on the sources with the
+  registered run control (group end, next group, done, seal and run flags
+  between units). Their README figures name the sources they were made from.
+  ``make xcheck-rtl`` runs the gate bench on a Yosys elaboration of the RTL,
+  with TCK running and with TCK still from power-up.
 
 Timing
 ======
 
-* Every signal between units should leave a flop or enter one with no logic
-  in front, on at least one side. The audit in ``syn/boundary_audit.rst``
-  (``make boundary-audit``) lists the signals where neither holds, and
-  ``syn/timing.rst`` names each with its fix. Most are single bits between
-  the sequencer, the scheduler, the register file and the repair
-  controller (the done pulse, the group end and next-group handshake, the
-  seal of the analyses, the ABORT status and the start of a memory run),
-  whose fix moves a cycle of a run's control and needs the sequencer's
-  layout again. Their port budgets in ``syn/constraints.sdc`` give such a
-  port the split share, so the unit layouts still add up to the period for
-  them, but with less margin than a registered side gives.
 * ``syn/constraints.sdc`` makes ``i_clk`` and TCK asynchronous groups, which
   cuts every path between them. The bridge holds its command and response
   stable for at least a TCK period before the request or acknowledge level

@@ -517,7 +517,10 @@ Suites of the option units
        applied repair with the cycle of its change, and ``RA_STATUS``, the
        verdicts, ``INST_FAIL``, ``FAIL_COUNT``, the log records, STATUS,
        ``IRQ_STATUS`` and ``RUN_CYCLES`` exactly. The cycles from the ABORT to
-       done are printed as open. ABORT in every cycle of a run with
+       done are printed as open. A one-group run without retest is then
+       aborted in every cycle from 16 cycles before done to one after, and
+       each run is checked against the seal rule: unsealed before the drain's
+       last cycle, sealed and aborted from it, no effect in the done cycle. ABORT in every cycle of a run with
        ``INST_SEL`` = 0, with STATUS read in every cycle after it, and a
        retest run with ``INST_SEL`` = 0.
      - default
@@ -590,7 +593,8 @@ Suites of the option units
        changed and all result registers set, and the ports under functional
        traffic while each reset is low. ``o_test_mode`` over two groups, stops,
        a retest run, an error and an ABORT, with functional writes driven into
-       every port in test mode. All 1,024 word addresses read, writes to every
+       every port in test mode, and the least gap from a group's last access to
+       the next group's first access and to done. All 1,024 word addresses read, writes to every
        hole. The fail log of a retest run in count and stop mode, with
        ``LOG_TOTAL`` counting the retest pass's records released by RESUME.
        An element of eight operations and nested loops logged against the
@@ -627,6 +631,7 @@ Suites of the option units
        a handshake, alone, with the core reset and between two TCK edges.
        Captures follow 0 to 10 TCK in Run-Test/Idle. START, ABORT, a MODE
        write and an IRQ_STATUS clear are swept around the end of a run, ABORT
+       around the end of a run against the seal rule, ABORT
        over the first cycles of a run and over an error and its drain, and
        START over the 3 to 14 cycles after an INST_SEL or TOGGLE_BUDGET write.
        Log reads are swept around a push, window reads and chain, run and
@@ -705,6 +710,39 @@ Suites of the option units
        right after a START from the other host with every result register
        read 0, a core reset with TCK still and TRST low from power-up, and a
        TRST pulse with TCK stopped followed by TMS 0, 1, 0, 0 into Shift-DR
+
+       Run control around group ends and done, one run per cycle of each
+       request. APB requests are aimed by their PREADY cycle, and a TAP
+       command waits in Pause-DR while TCK is held and is released at a
+       distance that was measured with a START. A run of three groups ({2},
+       {3} and {6} at a budget of 3, one stuck cell per instance, that of
+       instance 3 read by the last slot of its group) takes an APB and a TAP
+       ABORT in every cycle from the last slot of group {3} to two cycles
+       after the first slot of group {6}, and an APB ABORT in every cycle
+       from the last slot of group {6} to two cycles after done. Each run
+       must issue exactly the slots up to the ABORT, end aborted no later
+       than a plain run with ``RA_STATUS.valid`` at 0, keep the verdicts of
+       groups that ended, and show no compare of a later group. A group must
+       read its verdict exactly when the ABORT was accepted in or after the
+       cycle e in which its drain ends, and "not run" otherwise. Done of the
+       plain run gives e of group {6} (done at e + 2), and group {3} drains
+       as long as group {6}, because both end with one failing read in their
+       last slot and nothing held.
+       ``GROUP`` must not show the next group before the earliest group
+       change. A START from the other host, both ways round, is aimed at
+       every cycle from five before done to five after, and must be refused
+       before the done cycle and accepted from it, with ``RUN_CYCLES`` of
+       both runs equal to a plain run's. A ROM run is checked at its pins,
+       ``ROM_STATUS``, ``ROM_SIG`` and ``STATUS`` are read in every cycle
+       around done, and an ABORT is swept from 14 cycles before the last
+       read to two cycles after done. Runs with ``INST_SEL`` = 0 end with
+       error 6, ``aborted`` 0 and ``RA_STATUS.valid`` 1 under an ABORT in
+       every cycle it can reach, also with ``MODE.retest``, and a ROM run
+       with ``ROM_SEL`` = 0 leaves the ROM registers as they were.
+
+       The specification does not say whether the slot that leaves the
+       sequencer in the cycle in which an ABORT is accepted is still issued.
+       Either reading passes, but a sweep must keep to one of them.
      - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with

@@ -28,16 +28,19 @@ module cmb_fabric_fv
   logic [NUM_INST-1:0] hold_req;
   logic [NUM_INST-1:0] fail_flag;
   logic [NUM_INST-1:0] grp_mask;
+  logic                run_active;
+  logic [NUM_INST-1:0] member_in;  // what the root takes as members
   logic [  SLOT_W-1:0] slot_any;
 
   assign rst_n = |i_stim[5:0];
   assign issue_pick = i_stim[6] | i_stim[7];
   assign watch_pick = &i_stim[10:8];
   assign capture_hold = &i_stim[13:11];
-  assign hold_req     = i_stim[14+:NUM_INST] & i_stim[23+:NUM_INST] & i_stim[32+:NUM_INST]
-                      & i_stim[41+:NUM_INST];
+  assign hold_req = i_stim[14+:NUM_INST] & i_stim[23+:NUM_INST] & i_stim[32+:NUM_INST];
+  assign run_active = i_stim[41] | i_stim[42];
   assign fail_flag = i_stim[50+:NUM_INST];
   assign grp_mask = i_stim[55+:NUM_INST] | {NUM_INST{i_stim[63]}};
+  assign member_in = grp_mask & {NUM_INST{run_active}};
 
 `ifndef FORMAL
   assign slot_any = SLOT_W'({(SLOT_W + STIM_W - 1) / STIM_W{i_stim}});
@@ -85,6 +88,7 @@ module cmb_fabric_fv
       .i_rst_n       (rst_n),
       .i_slot        (root_slot_r),
       .i_grp_mask    (grp_mask),
+      .i_run_active  (run_active),
       .o_slot        (slot),
       .o_member      (member),
       .i_fail_flag   (fail_flag),
@@ -97,7 +101,7 @@ module cmb_fabric_fv
   assign hold = tree_hold;
 
   // GHOST
-  // The root stream and the group mask delayed by the fabric latency, the
+  // The root stream and the gated group mask delayed by the fabric latency, the
   // return inputs delayed by the return latency, whether a hold request was
   // raised in each of the last cycles, and how often each wrapper has seen
   // the watched slot. Everything clears with reset, as the fabric does.
@@ -126,13 +130,13 @@ module cmb_fabric_fv
       watch_member_r <= '0;
     end else begin
       slot_hist_r <= {slot_hist_r[FABRIC_LAT-2:0], root_slot_r};
-      mask_hist_r <= {mask_hist_r[FABRIC_LAT-2:0], grp_mask};
+      mask_hist_r <= {mask_hist_r[FABRIC_LAT-2:0], member_in};
       fail_hist_r <= {fail_hist_r[RETURN_LAT-2:0], fail_flag};
       hold_hist_r <= {hold_hist_r[RETURN_LAT-2:0], |hold_req};
       raised_hist_r <= {raised_hist_r[HOLD_LAT-2:0], |hold_req};
       capture_hist_r <= {capture_hist_r[CAPTURE_LAT-2:0], capture_hold};
       watch_hist_r <= {watch_hist_r[FABRIC_LAT-2:0], root_slot_r.tag.pc[0]};
-      if (root_slot_r.tag.pc[0]) watch_member_r <= grp_mask;
+      if (root_slot_r.tag.pc[0]) watch_member_r <= member_in;
       for (int i = 0; i < NUM_INST; i++) begin
         if (watch_here[i] && (seen_r[i] != '1)) seen_r[i] <= seen_r[i] + 1'b1;
       end

@@ -94,6 +94,7 @@ module cmb_hold_fv
       .i_rst_n       (rst_n),
       .i_slot        (root_slot_r),
       .i_grp_mask    (member_pick),
+      .i_run_active  (1'b1),
       .o_slot        (slot),
       .o_member      (member),
       .i_fail_flag   (fail_flag),

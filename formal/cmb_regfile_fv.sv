@@ -178,6 +178,7 @@ module cmb_regfile_fv
   logic        [   NUM_INST-1:0] inst_sel;
   logic        [   BUDGET_W-1:0] toggle_budget;
   logic                          start;
+  logic                          mem_start;
   logic                          abort;
   logic                          resume;
   logic                          ucode_we;
@@ -207,6 +208,7 @@ module cmb_regfile_fv
       .o_apb_rdata    (apb_rdata),
       .o_apb_err      (apb_err),
       .o_start        (start),
+      .o_mem_start    (mem_start),
       .o_abort        (abort),
       .o_resume       (resume),
       .o_mode         (mode),
@@ -361,6 +363,9 @@ module cmb_regfile_fv
   a_clear_with_start_f :
   assert property (@(posedge i_clk) !rst_n || (cnt_req.clear == start));
 
+  a_mem_start_f :
+  assert property (@(posedge i_clk) !rst_n || (mem_start == (start && (mode.src != SRC_ROM_TEST))));
+
   a_run_cycles_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !run_cycles_full_r || start || (run_cycles == '1));
 
@@ -418,6 +423,10 @@ module cmb_regfile_fv
 
   a_clear_with_start :
   assert property (@(posedge i_clk) disable iff (!rst_n) cnt_req.clear == start);
+
+  a_mem_start :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    mem_start == (start && mode.src != SRC_ROM_TEST));
 
   a_run_cycles_saturates :
   assert property (@(posedge i_clk) disable iff (!rst_n)

@@ -68,8 +68,10 @@ module cmb_seq_fv
   // REGISTER FILE SIDE
   // START only while idle, ABORT only while busy, and MODE, STEP_BUDGET, the
   // selections and the ROM length held during a run, as the register file and
-  // the scheduler keep them. Microcode is written only while idle.
+  // the scheduler keep them. Microcode is written only while idle. The register
+  // file still reads busy in the done pulse's cycle.
   logic                    busy;
+  logic                    done_pulse;
   logic                    start;
   logic                    abort;
   mode_reg_t               mode_r;
@@ -81,7 +83,7 @@ module cmb_seq_fv
   logic      [   PC_W-1:0] ucode_addr;
   logic      [INSTR_W-1:0] ucode_wdata;
 
-  assign start = start_pick && !busy;
+  assign start = start_pick && !busy && !done_pulse;
   assign abort = abort_pick && busy;
 
   always_ff @(posedge i_clk) begin
@@ -123,7 +125,6 @@ module cmb_seq_fv
   // The retest hand-over, the ROM and the scheduler are free inputs, with a
   // group of at least one member and lengths of 0 to 3.
   slot_t                  slot;
-  logic                   done_pulse;
   err_code_e              err_code;
   logic                   aborted;
   logic      [STEP_W-1:0] steps;

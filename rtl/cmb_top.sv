@@ -267,6 +267,7 @@ module cmb_top
       .o_apb_rdata    (apb_rdata),
       .o_apb_err      (apb_err),
       .o_start        (seq_start),
+      .o_mem_start    (mem_start),
       .o_abort        (seq_abort),
       .o_resume       (seq_resume),
       .o_mode         (mode),
@@ -352,9 +353,6 @@ module cmb_top
       .o_steps        (steps)
   );
 
-  // Memory runs only, a ROM run leaves the wrappers functional
-  assign mem_start = seq_start && (mode.src != SRC_ROM_TEST);
-
   cmb_scheduler u_scheduler (
       .i_clk          (i_clk),
       .i_rst_n        (core_rst_n),
@@ -385,7 +383,8 @@ module cmb_top
       .i_clk         (i_clk),
       .i_rst_n       (core_rst_n),
       .i_slot        (root_slot),
-      .i_grp_mask    (grp_mask & {NUM_INST{run_active}}),
+      .i_grp_mask    (grp_mask),
+      .i_run_active  (run_active),
       .o_slot        (wrap_slot),
       .o_member      (member),
       .i_fail_flag   (fail_flag),
@@ -552,7 +551,7 @@ module cmb_top
     logic         [   NUM_INST-1:0] ra_inst_busy;
     ra_verdict_e  [   NUM_INST-1:0] ra_verdict;
     repair_word_t [   NUM_INST-1:0] ra_word;
-    logic                           group_seal;
+    logic         [   NUM_INST-1:0] group_seal;
     logic         [   NUM_INST-1:0] prog_qualify;
     chain_cmd_t                     chain_root;
     chain_cmd_t   [   NUM_INST-1:0] chain_cmd;
@@ -602,7 +601,7 @@ module cmb_top
           .i_rst_n     (core_rst_n),
           .i_pass_start(pass_start),
           .i_seed      (o_mem_repair[i]),
-          .i_seal      (group_seal && grp_mask[i]),
+          .i_seal      (group_seal[i]),
           .i_cmp_valid (cmp_valid[i]),
           .i_cmp_bits  (cmp_bits[i]),
           .i_cmp_addr  (cmp_addr[i]),
@@ -636,11 +635,6 @@ module cmb_top
         .o_cmd  (chain_cmd)
     );
 
-    // An ABORT that the register file marks after the sequencer's last cycle
-    // holds RA_STATUS.valid at 0 as well.
-    logic run_aborted;
-    assign run_aborted = aborted | status.aborted;
-
     cmb_repair_ctrl u_repair_ctrl (
         .i_clk               (i_clk),
         .i_rst_n             (core_rst_n),
@@ -655,8 +649,10 @@ module cmb_top
         .i_pass_end          (pass_end),
         .o_retest_go         (retest_go),
         .i_grp_end           (grp_end),
+        .i_grp_mask          (grp_mask),
         .i_rom_run           (rom_run),
-        .i_aborted           (run_aborted),
+        .i_seq_aborted       (aborted),
+        .i_reg_aborted       (status.aborted),
         .i_err_code          (err_code),
         .o_seal              (group_seal),
         .i_ra_valid          (ra_inst_valid),

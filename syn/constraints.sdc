@@ -17,10 +17,10 @@ if {$has_tck} {
 
 # PORT CLASSES
 # Share of the period outside the unit for each class: reg (registered on
-# this side), logic (logic here, a flop on the other side), split (logic on
-# both sides) and pin (a pin of the block). Ports that a unit table does not
-# name are reg, and a design without a table has pins only.
-array set share_max {pin 0.30 reg 0.80 logic 0.30 split 0.55}
+# this side), logic (logic here, a flop on the other side) and pin (a pin of
+# the block). Ports that a unit table does not name are reg, and a design
+# without a table has pins only.
+array set share_max {pin 0.30 reg 0.80 logic 0.30}
 set input_min_share 0.05
 set output_min_share 0.0
 
@@ -31,7 +31,8 @@ set clock_names {i_clk i_tck}
 set reset_names {i_rst_n i_por_n i_rst_pin_n i_por_pin_n}
 
 # UNIT TABLES
-# The classes follow scripts/boundary_audit.py --classes on the default build.
+# The classes follow the boundary audit of the default build (Synthesis and
+# timing, section Audit).
 # Both ends of a feed-through are logic, and a port wired to a pin of the block
 # is pin.
 set units {}
@@ -49,19 +50,18 @@ unit_table cmb_sequencer logic {
   i_grp_depth_max i_grp_aw_max i_grp_empty i_capture_idle i_retest_go i_rom_sel_empty i_rom_len
   i_hold
 }
-unit_table cmb_sequencer split {o_grp_next o_run_active o_grp_end o_rom_run o_done_pulse}
 
-unit_table cmb_scheduler logic {i_inst_sel i_toggle_budget i_rewind}
-unit_table cmb_scheduler split {i_run_start i_run_active i_grp_next}
+unit_table cmb_scheduler logic {
+  i_inst_sel i_toggle_budget i_rewind i_run_start i_run_active i_grp_next
+}
 
 unit_table cmb_collector logic {i_fail_vec i_pass_start i_abort i_mode i_resume i_root_slot i_rec}
 
 unit_table cmb_regfile logic {
   i_tap_req i_tap_write i_tap_addr i_tap_wdata i_apb_req i_apb_write i_apb_addr i_apb_wdata
   i_err_code i_aborted i_fail_vec i_pass_start i_fuse_irq i_rom_mismatch i_cnt i_diag_rsp
-  i_repair_rsp i_fuse_rsp i_rom_rsp
+  i_repair_rsp i_fuse_rsp i_rom_rsp i_done_pulse
 }
-unit_table cmb_regfile split {i_done_pulse}
 unit_table cmb_regfile pin {o_irq o_status}
 
 unit_table cmb_tap_access logic {i_gnt i_ack}
@@ -71,7 +71,7 @@ unit_table cmb_apb_slave pin {
   i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr
 }
 
-unit_table cmb_fabric logic {i_hold_req i_capture_hold}
+unit_table cmb_fabric logic {i_hold_req i_capture_hold i_grp_mask i_run_active}
 
 unit_table cmb_fuse_ctrl logic {i_run_busy i_chain_update i_fuse_at i_fuse_closed}
 unit_table cmb_fuse_ctrl pin {
@@ -81,9 +81,9 @@ unit_table cmb_fuse_ctrl pin {
 unit_table cmb_repair_ctrl logic {
   i_err_code i_pass_start i_ra_valid i_fuse_busy i_chain_busy i_abort i_run_busy i_retest_pass
   i_pass_end i_ra_busy o_ra_valid i_chain_inst i_chain_window i_chain_window_valid
-  i_chain_captured i_chain_valid i_chain_rotating o_chain_busy o_prog_qualify
+  i_chain_captured i_chain_valid i_chain_rotating o_chain_busy o_prog_qualify i_grp_end
+  i_grp_mask i_seq_aborted i_reg_aborted
 }
-unit_table cmb_repair_ctrl split {i_aborted i_grp_end i_rom_run o_seal}
 
 unit_table cmb_chain_ctrl logic {
   i_serial o_cmd i_capture i_use_analysis i_shift i_replace i_update i_inst_write i_window_write
@@ -99,8 +99,7 @@ unit_table cmb_wrapper pin {
   i_fn_ce i_fn_we i_fn_addr i_fn_wdata i_fn_wmask o_fn_rdata o_repair
 }
 
-unit_table cmb_rom_ctrl logic {i_run_start i_slot i_run_busy}
-unit_table cmb_rom_ctrl split {i_done_pulse i_rom_run}
+unit_table cmb_rom_ctrl logic {i_run_start i_slot i_run_busy i_done_pulse i_rom_run}
 unit_table cmb_rom_ctrl pin {
   o_rom_ce o_rom_addr i_rom_rdata o_rom_test_mode i_fn_rom_ce i_fn_rom_addr o_fn_rom_rdata
 }
@@ -120,7 +119,7 @@ proc port_class {design is_unit name} {
   if {[lsearch -exact $reset_names $name] >= 0} {
     return logic
   }
-  foreach class {pin logic split} {
+  foreach class {pin logic} {
     if {[info exists unit_ports($design,$class)] &&
         [lsearch -exact $unit_ports($design,$class) $name] >= 0} {
       return $class
@@ -152,7 +151,7 @@ proc constrain_ports {ports clock period class} {
 }
 
 # Bits of a bus port are named with their index, which the tables leave out.
-array set class_ports {pin {} reg {} logic {} split {}}
+array set class_ports {pin {} reg {} logic {}}
 set tap_ports {}
 foreach port [concat [all_inputs] [all_outputs]] {
   regsub {\[[0-9]+\]$} [get_name $port] {} name
@@ -166,7 +165,7 @@ foreach port [concat [all_inputs] [all_outputs]] {
   }
 }
 
-foreach class {pin reg logic split} {
+foreach class {pin reg logic} {
   constrain_ports $class_ports($class) i_clk $clk_period $class
 }
 if {$has_tck && [llength $tap_ports]} {

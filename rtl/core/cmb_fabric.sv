@@ -11,6 +11,7 @@ module cmb_fabric
     // Broadcast
     input  slot_t                i_slot,
     input  logic  [NUM_INST-1:0] i_grp_mask,
+    input  logic                 i_run_active,
     output slot_t [NUM_INST-1:0] o_slot,
     output logic  [NUM_INST-1:0] o_member,
 
@@ -35,7 +36,8 @@ module cmb_fabric
   // BROADCAST TREE
   // Every node is one register stage with a fan-out of at most eight. The
   // member bits of a subtree travel alongside its slot, so the member bit and
-  // the slot reach a wrapper in the same cycle.
+  // the slot reach a wrapper in the same cycle. The scheduler keeps its group
+  // between runs, so the members are gated with the run flag at the root.
   for (genvar l = 1; l <= FABRIC_LAT; l++) begin : g_level
     localparam int unsigned NODES = level_nodes(l);
 
@@ -48,7 +50,7 @@ module cmb_fabric
       for (genvar j = 0; j < NODES; j++) begin : g_node
         assign parent_slot[j] = i_slot;
       end
-      assign parent_member = i_grp_mask;
+      assign parent_member = i_grp_mask & {NUM_INST{i_run_active}};
     end else begin : g_inner
       for (genvar j = 0; j < NODES; j++) begin : g_node
         assign parent_slot[j] = g_level[l-1].slot_r[j/FANOUT];
@@ -144,7 +146,7 @@ module cmb_fabric
     a_member_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (&live_q[FABRIC_LAT-1:0]) |-> (o_member[i] == $past(
-        i_grp_mask[i], FABRIC_LAT
+        i_grp_mask[i] && i_run_active, FABRIC_LAT
     )));
     a_fail_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,6 +37,7 @@ module cmb_regfile
 
     // Sequencer control
     output logic                        o_start,
+    output logic                        o_mem_start,    // with o_start, for a memory run
     output logic                        o_abort,
     output logic                        o_resume,
     output mode_reg_t                   o_mode,
@@ -219,6 +220,7 @@ module cmb_regfile
   logic                          irq_r;
   logic        [BYTE_MASK_W-1:0] byte_mask_r;
   logic                          start_r;
+  logic                          mem_start_r;
   logic                          abort_r;
   logic                          resume_r;
 
@@ -501,12 +503,14 @@ module cmb_regfile
       inst_fail_r  <= '0;
       group_r      <= '0;
       start_r      <= 1'b0;
+      mem_start_r  <= 1'b0;
       abort_r      <= 1'b0;
       resume_r     <= 1'b0;
     end else begin
-      start_r  <= start_accept;
-      abort_r  <= abort_accept;
-      resume_r <= ctrl_write & acc_wdata[CTRL_RESUME];
+      start_r     <= start_accept;
+      mem_start_r <= start_accept && (mode_r.src != SRC_ROM_TEST);
+      abort_r     <= abort_accept;
+      resume_r    <= ctrl_write & acc_wdata[CTRL_RESUME];
       if (run_busy) begin
         group_r <= i_group;
       end
@@ -624,6 +628,7 @@ module cmb_regfile
   assign o_reg_req       = req_r;
   assign o_cnt_req       = cnt_req_r;
   assign o_start         = start_r;
+  assign o_mem_start     = mem_start_r;
   assign o_abort         = abort_r;
   assign o_resume        = resume_r;
   assign o_mode          = mode_r;
@@ -689,6 +694,9 @@ module cmb_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_pulse |-> busy_r);
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> !run_busy);
+  a_mem_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_start == (o_start && (o_mode.src != SRC_ROM_TEST)));
   a_start_clears_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start == o_cnt_req.clear);
   a_start_not_fuse_busy :

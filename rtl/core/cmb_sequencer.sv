@@ -99,6 +99,13 @@ module cmb_sequencer
   logic      [ ADDR_W_MAX-1:0] len_linear_m1_r;
   logic      [ ADDR_W_MAX-1:0] len_pow_m1_r;
   slot_t                       slot_r;
+  logic                        busy_r;
+  logic                        run_active_r;
+  logic                        rom_run_out_r;
+  logic                        grp_end_r;
+  logic                        grp_next_r;
+  logic                        grp_skip_r;  // first issue cycle of a group change
+  logic                        done_pulse_r;
 
   // UNIT OUTPUTS
   logic                        dec_valid;
@@ -137,6 +144,9 @@ module cmb_sequencer
   logic                        drain_ok;
   logic                        retest_due;
   logic                        to_retest;
+  logic                        run_over;
+  logic                        busy_nxt;
+  logic                        rom_run_nxt;
   logic      [ ADDR_W_MAX-1:0] elem_len_m1;
 
   assign step = !i_hold;
@@ -168,13 +178,21 @@ module cmb_sequencer
   assign exec = take && (take_err == ERR_NONE);
   assign finish_program = exec && (dec_opcode == OPC_END) && dec_final;
   assign redirect = exec && (dec_opcode == OPC_BG_END || dec_opcode == OPC_REP_END) && loop_more;
-  assign group_accept = (state_r == ST_GROUP) && step && !abort && i_grp_valid;
+  // The scheduler drops the ended group a cycle after the next-group pulse, so
+  // the first issue cycle of a group change takes no group. Counting issue
+  // cycles, not clock cycles, keeps the slot stream the same under any hold.
+  assign group_accept = (state_r == ST_GROUP) && step && !abort && i_grp_valid && !grp_skip_r;
   // The drain also waits for fail capture, so no record outlives its run.
   assign drain_ok = (drain_left_r == '0) && (step || aborted_r) && i_capture_idle;
   assign drain_done = (state_r == ST_DRAIN) && drain_ok;
   // An ABORT in the cycle in which the test pass ends still ends the run.
   assign retest_due = drain_done && final_r && retest_r && !aborted_r && (err_code_r == ERR_NONE);
   assign to_retest = retest_due && !abort;
+  assign run_over = drain_done && final_r && !retest_due;
+
+  // Run flags of the next cycle, so that they leave flops
+  assign busy_nxt = (state_r == ST_IDLE) ? i_start : !run_over;
+  assign rom_run_nxt = (state_r == ST_IDLE) ? (i_mode.src == SRC_ROM_TEST) : rom_run_r;
 
   // Each view of the decoded word reads only its own fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -318,7 +336,9 @@ module cmb_sequencer
             aborted_r    <= 1'b1;
             retest_r     <= 1'b0;
           end else if (drain_done && final_r) begin
-            state_r <= ST_IDLE;
+            // The done pulse leaves a flop, so an ABORT seen here still marks the run.
+            state_r   <= ST_IDLE;
+            aborted_r <= aborted_r || abort;
           end else if (drain_done && !abort) begin
             state_r <= ST_GROUP;
           end else begin
@@ -417,6 +437,28 @@ module cmb_sequencer
     end
   end
 
+  // RUN FLAGS AND GROUP EVENTS
+  // The group end, next group and done pulses come one cycle after the drain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r        <= 1'b0;
+      run_active_r  <= 1'b0;
+      rom_run_out_r <= 1'b0;
+      grp_end_r     <= 1'b0;
+      grp_next_r    <= 1'b0;
+      grp_skip_r    <= 1'b0;
+      done_pulse_r  <= 1'b0;
+    end else begin
+      busy_r        <= busy_nxt;
+      run_active_r  <= busy_nxt && !rom_run_nxt;
+      rom_run_out_r <= busy_nxt && rom_run_nxt;
+      grp_end_r     <= drain_done;
+      grp_next_r    <= drain_done && !final_r && !abort;
+      grp_skip_r    <= (drain_done && !final_r && !abort) || (grp_skip_r && !step);
+      done_pulse_r  <= run_over;
+    end
+  end
+
   // UNITS
   cmb_seq_fetch u_fetch (
       .i_clk          (i_clk),
@@ -480,17 +522,17 @@ module cmb_sequencer
 
   // OUTPUTS
   assign o_slot        = slot_r;
-  assign o_busy        = (state_r != ST_IDLE);
-  assign o_run_active  = o_busy && !rom_run_r;
+  assign o_busy        = busy_r;
+  assign o_run_active  = run_active_r;
   assign o_run_start   = run_start_r;
   assign o_rewind      = rewind_r;
   assign o_pass_start  = pass_start_r;
   assign o_pass_end    = pass_end_r;
   assign o_retest_pass = retest_pass_r;
-  assign o_grp_end     = drain_done;
-  assign o_rom_run     = o_busy && rom_run_r;
-  assign o_done_pulse  = drain_done && final_r && !retest_due;
-  assign o_grp_next    = drain_done && !final_r && !abort;
+  assign o_grp_end     = grp_end_r;
+  assign o_rom_run     = rom_run_out_r;
+  assign o_done_pulse  = done_pulse_r;
+  assign o_grp_next    = grp_next_r;
   assign o_err_code    = err_code_r;
   assign o_aborted     = aborted_r;
   assign o_pc          = pc_r;
@@ -522,8 +564,24 @@ module cmb_sequencer
   else $error("run status changed while idle");
 
   a_done_ends_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse |=> !o_busy)
-  else $error("busy after done");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse |-> !o_busy && !i_start)
+  else $error("busy or started in the done cycle");
+
+  a_run_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (o_busy == (state_r != ST_IDLE)) && (o_run_active == (o_busy && !rom_run_r)) &&
+      (o_rom_run == (o_busy && rom_run_r)))
+  else $error("run flags differ from the state");
+
+  a_no_stale_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grp_next |-> !group_accept)
+  else $error("group taken in the cycle the scheduler drops it");
+
+  a_group_events_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_grp_next || o_done_pulse) |-> o_grp_end)
+  else $error("next group or done without a group end");
 
   a_rom_slots_in_rom_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_ROM |-> rom_run_r)

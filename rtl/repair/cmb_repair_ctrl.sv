@@ -21,10 +21,12 @@ module cmb_repair_ctrl
     input logic i_pass_end,  // test pass of a retest run has drained
     output logic o_retest_go,  // capture and update done, retest pass may start
     input logic i_grp_end,  // a group or an ending run has drained
+    input logic [NUM_INST-1:0] i_grp_mask,  // members of the current group
     input logic i_rom_run,
-    input logic i_aborted,
+    input logic i_seq_aborted,  // sequencer took an ABORT
+    input logic i_reg_aborted,  // STATUS.aborted
     input err_code_e i_err_code,
-    output logic o_seal,  // the drained group ran its program to the end
+    output logic [NUM_INST-1:0] o_seal,  // the group of the instance ran its program to the end
 
     // analysis results, one per instance
     input  logic        [NUM_INST-1:0] i_ra_valid,
@@ -93,19 +95,16 @@ module cmb_repair_ctrl
   assign run_begin = run_rise | (i_pass_start & !i_retest_pass);
   assign retest_begin = i_pass_start & i_retest_pass;
 
-  // GROUP SEAL
-  // The drain that ends a ROM run, an aborted run or a run with an error seals
-  // nothing. Its group did not finish, or no group ran and the scheduler's mask
-  // still names the previous run's group.
-  logic seal_allowed;
+  // RUN CUT
+  // An aborted run and errors 1 to 5 hold RA_STATUS.valid at 0 until the next
+  // START, also when the analysis of a drained test pass completes later. An
+  // ABORT that the register file marks after the sequencer's last cycle counts
+  // as well.
+  logic aborted;
   logic run_cut;
 
-  assign seal_allowed = !i_rom_run && !i_aborted && (i_err_code == ERR_NONE);
-  assign o_seal = i_grp_end && seal_allowed;
-
-  // An aborted run and errors 1 to 5 hold RA_STATUS.valid at 0 until the next
-  // START, also when the analysis of a drained test pass completes later.
-  assign run_cut = i_aborted || ((i_err_code != ERR_NONE) && (i_err_code != ERR_NO_INSTANCE));
+  assign aborted = i_seq_aborted || i_reg_aborted;
+  assign run_cut = aborted || ((i_err_code != ERR_NONE) && (i_err_code != ERR_NO_INSTANCE));
 
   // VERDICTS
   ra_verdict_e [NUM_INST-1:0] test_verdict_r;
@@ -168,6 +167,33 @@ module cmb_repair_ctrl
       end
     end
   end
+
+  // GROUP SEAL
+  // The drain that ends a ROM run, an aborted run or a run with an error seals
+  // nothing. Its group did not finish, or no group ran and the scheduler's mask
+  // still names the previous run's group. The scheduler moves to the next group
+  // only after the group end, so the mask in that cycle is the ending group.
+  // The group end leaves a register one cycle after the drain ended, so the seal
+  // is judged on the ABORT and error state of the drain's last cycle.
+  logic                seal_allowed;
+  logic                seal_allowed_r;
+  logic [NUM_INST-1:0] seal_nxt;
+  logic [NUM_INST-1:0] seal_r;
+
+  assign seal_allowed = !rom_pass_r && !aborted && (i_err_code == ERR_NONE);
+  assign seal_nxt     = i_grp_mask & {NUM_INST{i_grp_end && seal_allowed_r}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seal_allowed_r <= 1'b0;
+      seal_r         <= '0;
+    end else begin
+      seal_allowed_r <= seal_allowed;
+      seal_r         <= seal_nxt;
+    end
+  end
+
+  assign o_seal = seal_r;
 
   // PROGRAM QUALIFICATION
   always_comb begin
@@ -502,7 +528,8 @@ module cmb_repair_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || run_begin || i_pass_start) cut_open_r <= '0;
-    else if (run_cut && !run_cut_q_r) cut_open_r <= sel_r & ~(i_ra_busy | i_ra_valid);
+    else if (run_cut && !run_cut_q_r)
+      cut_open_r <= sel_r & ~(i_ra_busy | i_ra_valid | o_seal | seal_nxt);
   end
 
   a_command_outside_handover :
@@ -572,8 +599,12 @@ module cmb_repair_ctrl
   else $error("verdict of a pass cut by ABORT or an error");
 
   a_no_seal_at_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_cut |-> !o_seal)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_seal != '0) |-> !$past(run_cut, 2))
   else $error("group sealed in an aborted or failed run");
+
+  a_seal_in_selection :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_seal & ~sel_r) == '0)
+  else $error("seal of an instance outside the selection");
 
   a_rom_pass_not_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

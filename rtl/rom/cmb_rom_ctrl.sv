@@ -61,11 +61,19 @@ module cmb_rom_ctrl
   localparam sweep_table_t SWEEP_LEN = sweep_table();
 
   // RUN EVENTS
+  // The run flag falls in the cycle before the done pulse, so the end is taken
+  // with the flag of that cycle.
+  logic rom_run_q_r;
   logic run_init;
   logic run_end;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rom_run_q_r <= 1'b0;
+    else rom_run_q_r <= i_rom_run;
+  end
+
   assign run_init = i_run_start && i_rom_run;
-  assign run_end  = i_done_pulse && i_rom_run;
+  assign run_end  = i_done_pulse && rom_run_q_r;
 
   // SLOT DELAY
   // The ROM wrappers see each slot FABRIC_LAT cycles after the root, as the
@@ -102,7 +110,7 @@ module cmb_rom_ctrl
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_slot         (slot_r[FABRIC_LAT-1]),
-        .i_test_mode    (i_rom_run && sel_r[r]),
+        .i_test_mode    ((i_rom_run || rom_run_q_r) && sel_r[r]),
         .i_run_init     (run_init),
         .i_poly         (poly_r),
         .o_sig          (misr[r]),
@@ -128,9 +136,8 @@ module cmb_rom_ctrl
     for (int unsigned r = 0; r < NUM_ROM; r++) differ_nxt[r] = swept[r] && (misr[r] != exp_r[r]);
   end
 
-  // The mismatch flag is read with the done pulse only, and a ROM run is
-  // already running in the cycle before it, so the run flag is taken one
-  // cycle early to let the flag leave a flop.
+  // The mismatch flag is read with the done pulse only, and the run flag is
+  // still high in the cycle before it, so the flag can leave a flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       differ_r   <= '0;
@@ -284,7 +291,7 @@ module cmb_rom_ctrl
 
   a_mismatch_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_done_pulse && i_rom_run |-> o_mismatch == (differ_r != '0))
+    run_end |-> o_mismatch == (differ_r != '0))
   else $error("cmb_rom_ctrl: mismatch flag differs from the signature check at done");
 
   a_err_with_hit :
@@ -292,9 +299,11 @@ module cmb_rom_ctrl
   else $error("cmb_rom_ctrl: error answered for an address not mapped here");
 
   a_test_mode_in_rom_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rom_test_mode != '0) |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rom_test_mode != '0) |-> (($past(
       i_rom_run
-  ) && ((o_rom_test_mode & ~sel_r) == '0)))
+  ) || $past(
+      rom_run_q_r
+  )) && ((o_rom_test_mode & ~sel_r) == '0)))
   else $error("cmb_rom_ctrl: ROM in test mode outside a ROM run or its selection");
 
   a_swept_only_selected :

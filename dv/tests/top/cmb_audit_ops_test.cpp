@@ -783,7 +783,7 @@ void test_reset_values() {
   h->mem(3).add_fault(saf(40, 2, true));
   const RunConfig config = make_config(*h, mode_of(kSrcUcode), 1u << 3, write_read());
   const RunOutcome want = predict(*h, config);
-  const uint64_t rom_run = h->rom_shape(0).depth + h->fabric_lat() + 14;
+  const uint64_t rom_run = h->rom_shape(0).depth + h->fabric_lat() + 15;
   arm(*h, case_bound(4 * run_bound(want) + rom_run + 3 * fuse::load_cycles(loaded, 1, 0, length) +
                      fuse::load_cycles(loaded, kFuseSenseReset, kRetryReset, length) + 8 * chain::kCaptureBusy +
                      2 * chain::rotation_busy(length)));
@@ -865,6 +865,8 @@ void test_reset_values() {
 // several groups, across stops, across the hand-over of a retest run, and at an
 // error or an ABORT. Unselected ports stay functional, and functional writes to a
 // port in test mode must not land, which the fail counts against the model show.
+// The next group's first access and done keep at least the distance from the last
+// access before them that the slot latencies give.
 struct ModeWatch {
   bool armed = false;
   uint32_t sel = 0;
@@ -945,7 +947,8 @@ void sample_modes(Harness& edge, ModeWatch& w) {
   }
 }
 
-void check_modes(Harness& h, const ModeWatch& w, const std::vector<uint32_t>& groups, const char* run) {
+void check_modes(Harness& h, const ModeWatch& w, const std::vector<uint32_t>& groups, const char* run,
+                 bool drained_end) {
   check(w.busy_rise != 0 && w.done_rise > w.busy_rise, "%s: o_busy rose at %llu, o_done at %llu", run,
         static_cast<unsigned long long>(w.busy_rise), static_cast<unsigned long long>(w.done_rise));
   check(w.not_functional == 0, "%s: %llu cycles with a port out of test mode that is not functional", run,
@@ -974,8 +977,24 @@ void check_modes(Harness& h, const ModeWatch& w, const std::vector<uint32_t>& gr
        rise_most, fall_most, static_cast<unsigned long long>(w.done_rise - w.busy_rise),
        static_cast<unsigned long long>(w.ignored_writes));
 
-  // Groups take their slots in turn
+  // Groups take their slots in turn. Slot t reaches the memory in t + FABRIC_LAT + 6 -
+  // read_lat, its group drains in e >= t + FABRIC_LAT + 11, and the next group's
+  // first slot and done come no earlier than e + 2. So the next group's first access
+  // follows the last one of the group before by at least FABRIC_LAT + 13 plus the
+  // difference of their read latencies, and done rises at least 7 + read_lat cycles
+  // after the last access, which shows as 6 + read_lat edges at the pins.
+  const int64_t fabric = h.fabric_lat();
+  auto latencies = [&h](uint32_t group, bool lowest) {
+    uint32_t pick = lowest ? 3u : 1u;
+    for (int i = 0; i < h.num_inst(); ++i) {
+      if (!((group >> i) & 1u)) continue;
+      pick = lowest ? std::min(pick, h.shape(i).read_lat) : std::max(pick, h.shape(i).read_lat);
+    }
+    return static_cast<int64_t>(pick);
+  };
   uint64_t previous_last = 0;
+  uint32_t previous_group = 0;
+  std::string gaps;
   for (const uint32_t group : groups) {
     uint64_t first = UINT64_MAX;
     uint64_t last = 0;
@@ -987,7 +1006,24 @@ void check_modes(Harness& h, const ModeWatch& w, const std::vector<uint32_t>& gr
     if (last == 0) continue;
     check(first > previous_last, "%s: group 0x%02x accessed from %llu, the group before until %llu", run, group,
           static_cast<unsigned long long>(first), static_cast<unsigned long long>(previous_last));
+    if (previous_last != 0) {
+      const int64_t gap = static_cast<int64_t>(first) - static_cast<int64_t>(previous_last);
+      const int64_t least = fabric + 13 + latencies(previous_group, true) - latencies(group, false);
+      check(gap >= least, "%s: group 0x%02x first accessed %lld cycles after the group before, at least %lld", run,
+            group, static_cast<long long>(gap), static_cast<long long>(least));
+      gaps += " " + std::to_string(gap) + " (at least " + std::to_string(least) + ")";
+    }
     previous_last = last;
+    previous_group = group;
+  }
+  if (!gaps.empty()) note("%s: group changes between accesses:%s", run, gaps.c_str());
+  if (drained_end && previous_last != 0) {
+    const int64_t after = static_cast<int64_t>(w.done_rise) - static_cast<int64_t>(previous_last);
+    const int64_t least = 6 + latencies(previous_group, true);
+    check(after >= least, "%s: o_done rose %lld edges after the last access, at least %lld", run,
+          static_cast<long long>(after), static_cast<long long>(least));
+    note("%s: o_done %lld edges after the last access, at least %lld", run, static_cast<long long>(after),
+         static_cast<long long>(least));
   }
 }
 
@@ -1040,7 +1076,7 @@ void test_mode_endings() {
   RunResult result = h->run(spec_of(groups));
   disarm();
   compare_fail_counts(*h, result, groups_want, "two groups");
-  check_modes(*h, *watch, groups_want.groups, "two groups");
+  check_modes(*h, *watch, groups_want.groups, "two groups", true);
 
   // Stops after every record, each held for 64 cycles
   const RunOutcome stops_want = predict(*h, stops);
@@ -1051,7 +1087,7 @@ void test_mode_endings() {
   disarm();
   compare_fail_counts(*h, result, stops_want, "stop mode");
   check(stopped == stops_want.log.stops && stopped >= 2, "%u stops, model %u", stopped, stops_want.log.stops);
-  check_modes(*h, *watch, stops_want.groups, "stop mode");
+  check_modes(*h, *watch, stops_want.groups, "stop mode", true);
 
   // Repair and retest
   const RetestPrediction retest_want = predict_retest(*h, retest, applied_words(*h));
@@ -1059,7 +1095,7 @@ void test_mode_endings() {
   result = h->run(spec_of(retest, 4 * run_bound(retest_want.test.outcome) + 20000));
   disarm();
   compare_fail_counts(*h, result, retest_want.retest.outcome, "retest pass");
-  check_modes(*h, *watch, retest_want.retest.outcome.groups, "retest run");
+  check_modes(*h, *watch, retest_want.retest.outcome.groups, "retest run", true);
 
   // An error in the first group
   load_program(*h, error_config);
@@ -1070,7 +1106,7 @@ void test_mode_endings() {
   check(result.err_code == kErrIllegal && error_want.err_code == kErrIllegal, "error run code %u, model %u",
         result.err_code, error_want.err_code);
   compare_fail_counts(*h, result, error_want, "error in the first group");
-  check_modes(*h, *watch, error_want.groups, "error ending");
+  check_modes(*h, *watch, error_want.groups, "error ending", false);
 
   // ABORT once the second group has started
   load_program(*h, groups);
@@ -1083,7 +1119,7 @@ void test_mode_endings() {
   check(wait_run_end(*h, 2000), "ABORT did not end the run");
   disarm();
   check((read_ok(*h, Master::kApb, kStatus) & kStAborted) != 0, "aborted not set");
-  check_modes(*h, *watch, groups_want.groups, "ABORT ending");
+  check_modes(*h, *watch, groups_want.groups, "ABORT ending", false);
 }
 
 // CASE 5: REGISTER MAP

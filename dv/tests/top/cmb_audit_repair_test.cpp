@@ -596,7 +596,7 @@ void rom_run(Bench& bench, uint32_t mode, const std::string& label) {
   check(bench.start(mode, h.all_inst_mask()), "%s: START refused", text);
   check(bench.wait_done(20000), "%s: run did not end", text);
   h.clock(4);
-  const uint32_t expected_cycles = h.rom_shape(0).depth + static_cast<uint32_t>(h.fabric_lat()) + 14;
+  const uint32_t expected_cycles = h.rom_shape(0).depth + static_cast<uint32_t>(h.fabric_lat()) + 15;
   const uint32_t run_cycles = bench.rd(kRunCycles);
   check(run_cycles == expected_cycles, "%s: RUN_CYCLES %u, expected %u", text, run_cycles, expected_cycles);
   const uint32_t status = bench.rd(kStatus);

@@ -2256,6 +2256,106 @@ void test_abort_no_instance() {
   bench.check_port("ABORT with INST_SEL = 0");
 }
 
+// ABORT ACROSS THE SEAL
+// The program of the hand-over without MODE.retest runs as one group, whose drain
+// ends in cycle e = D - 2, D being the cycle in which done rises. An ABORT accepted
+// before e leaves the pass unsealed, one accepted from e to D lets it seal while the
+// run still ends aborted, and one performed in D has no effect.
+void test_abort_at_seal() {
+  Bench bench(604, 400000);
+  Harness& h = *bench.h;
+  HandOver hand(bench);
+  PinTrace pins(h, hand.sel);
+  const uint32_t sel = hand.sel;
+  const uint32_t mode = kSrcUcode;
+  const PassPrediction& pass = hand.r.test;
+  const uint32_t verdicts_want = verdict_reg(pass.verdict);
+  const uint32_t fail = pass.outcome.inst_fail ? kStFail : 0u;
+  const uint64_t wait = search_bound(h, sel) + 32;
+  const uint64_t run_limit = pass_bound(pass) + wait + fuse::load_cycles(hand.old_model, 1, 0, bench.chain_len);
+
+  // Reference run
+  bench.arm(case_bound(run_limit));
+  hand.restore("seal reference run");
+  bench.wr(kMode, mode);
+  bench.wr(kIrqStatus, kIrqAll);
+  bench.wr(kIrqEn, kIrqRun);
+  pins.arm(h.cycle());
+  const uint64_t reference_start = bench.seen_at(kCtrl, kStart);
+  check(reference_start != 0, "seal reference run: START refused");
+  check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * run_limit), "seal reference run: no done");
+  h.clock(wait);
+  pins.disarm();
+  const uint64_t reference_done = check_run_pins(pins, reference_start, sel, "seal reference run");
+  const uint64_t length = reference_done - reference_start;
+  {
+    const uint32_t status = bench.rd(kStatus);
+    const uint32_t expected = kStReady | kStDone | kStRaValid | kStRepairValid | fail;
+    check(status == expected, "seal reference run: STATUS 0x%08x, expected 0x%08x", status, expected);
+    check(bench.rd(kRaStatus) == kRaValid, "seal reference run: RA_STATUS 0x%x", bench.rd(kRaStatus));
+    check(bench.rd(kRaVerdictLo) == verdicts_want, "seal reference run: RA_VERDICT_LO 0x%08x, model 0x%08x",
+          bench.rd(kRaVerdictLo), verdicts_want);
+    check(bench.rd(kRunCycles) == length, "seal reference run: RUN_CYCLES %u, done rose %llu cycles after "
+          "START", bench.rd(kRunCycles), static_cast<unsigned long long>(length));
+  }
+
+  // ABORT accepted in every cycle from the last slots to the cycle after done
+  std::string trail;  // per ABORT cycle: n not run, s sealed, v valid analysis
+  std::string moved;  // per ABORT cycle: cycles by which done moved against D
+  for (uint64_t offset = length - 16; offset <= length + 1; ++offset) {
+    const std::string when = "ABORT accepted " + std::to_string(offset) + " cycles after START, done in " +
+                             std::to_string(length);
+    const char* text = when.c_str();
+    const bool performed_at_done = offset > length;
+    const bool sealed = offset + 2 >= length;
+    bench.arm(case_bound(run_limit));
+    hand.restore(when);
+    bench.wr(kMode, mode);
+    bench.wr(kIrqStatus, kIrqAll);
+    bench.wr(kIrqEn, kIrqRun);
+    pins.arm(h.cycle());
+    const uint64_t accepted = bench.seen_at(kCtrl, kStart);
+    check(accepted != 0, "%s: START refused", text);
+    h.clock(accepted + offset - kAcceptLead - h.cycle());
+    const uint64_t abort_at = bench.seen_at(kCtrl, kAbort);
+    check(abort_at == accepted + offset, "%s: the ABORT write was accepted %lld cycles after START", text,
+          static_cast<long long>(abort_at) - static_cast<long long>(accepted));
+    check(h.run_until([&h] { return h.done() && !h.busy(); }, 2 * run_limit), "%s: no done", text);
+    h.clock(wait);
+    pins.disarm();
+    const uint64_t done = check_run_pins(pins, accepted, sel, when);
+    moved += " " + (done == 0 ? std::string("-") : std::to_string(static_cast<int64_t>(done - accepted) -
+                                                                  static_cast<int64_t>(length)));
+
+    const uint32_t status = bench.rd(kStatus);
+    const uint32_t ra = bench.rd(kRaStatus);
+    const uint32_t verdicts = bench.rd(kRaVerdictLo);
+    const uint32_t run_cycles = bench.rd(kRunCycles);
+    const uint32_t inst_fail = bench.rd(kInstFail);
+    const uint32_t irq = bench.rd(kIrqStatus);
+    trail += (ra & kRaValid) ? 'v' : (verdicts == kAllNotRun ? 'n' : 's');
+
+    const uint32_t expected =
+        kStReady | kStDone | kStRepairValid | fail | (performed_at_done ? kStRaValid : kStAborted);
+    check(status == expected, "%s: STATUS 0x%08x, expected 0x%08x", text, status, expected);
+    const uint32_t ra_want = performed_at_done ? kRaValid : 0u;
+    check(ra == ra_want, "%s: RA_STATUS 0x%x, expected 0x%x", text, ra, ra_want);
+    const uint32_t verdicts_expected = sealed ? verdicts_want : kAllNotRun;
+    check(verdicts == verdicts_expected, "%s: RA_VERDICT_LO 0x%08x, expected 0x%08x (pass %s)", text, verdicts,
+          verdicts_expected, sealed ? "sealed" : "not sealed");
+    check(inst_fail == pass.outcome.inst_fail, "%s: INST_FAIL 0x%x, model 0x%x", text, inst_fail,
+          pass.outcome.inst_fail);
+    check(done == 0 || run_cycles == done - accepted, "%s: RUN_CYCLES %u, done rose %llu cycles after START",
+          text, run_cycles, static_cast<unsigned long long>(done - accepted));
+    check(irq == kIrqDone, "%s: IRQ_STATUS 0x%x, expected done only", text, irq);
+    bench.check_port(when);
+  }
+  note("done rose %llu cycles after START without ABORT, analysis by ABORT cycle from %llu: %s",
+       static_cast<unsigned long long>(length), static_cast<unsigned long long>(length - 16), trail.c_str());
+  note("done moved against D by ABORT cycle from %llu:%s (open)", static_cast<unsigned long long>(length - 16),
+       moved.c_str());
+}
+
 }  // namespace
 
 // SUITE
@@ -2287,6 +2387,7 @@ int main(int argc, char** argv) {
   const std::vector<Case> abort_tests = {
       {"retest_abort_sweep", test_retest_abort_sweep},
       {"abort_no_instance", test_abort_no_instance},
+      {"abort_at_seal", test_abort_at_seal},
   };
   const std::vector<CaseGroup> groups = {{"fuse", fuse_tests},
                                          {"reset", reset_tests},

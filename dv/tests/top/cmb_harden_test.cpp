@@ -898,6 +898,953 @@ void test_trst_tck_still_shift_dr() {
   check(read_ok(*h, Master::kTap, kId) == kIdValue, "REGACC read of ID after the TRST pulses");
 }
 
+
+// RUN CONTROL AT GROUP ENDS AND DONE
+
+// Pins of the runs since the last clear, each by the i_clk edge after which it was
+// seen. Every cycle below is counted in these edges.
+struct RunTrace {
+  std::vector<uint64_t> busy_rises;
+  std::vector<uint64_t> done_rises;
+  std::vector<uint64_t> rom_mode_rises;
+  std::vector<uint64_t> rom_mode_falls;
+  std::vector<std::vector<uint64_t>> accesses;  // per instance, cycles with o_mem_ce high
+  std::vector<uint32_t> last_addr;
+  std::vector<std::pair<uint64_t, uint32_t>> rom_reads;  // ROM 0, cycle and address
+  uint32_t test_mode = 0;                               // instances seen in test mode
+  bool busy = false;
+  bool done = false;
+  bool rom_mode = false;
+
+  void clear(int insts) {
+    busy_rises.clear();
+    done_rises.clear();
+    rom_mode_rises.clear();
+    rom_mode_falls.clear();
+    accesses.assign(insts, {});
+    last_addr.assign(insts, 0);
+    rom_reads.clear();
+    test_mode = 0;
+  }
+};
+
+std::shared_ptr<RunTrace> trace_runs(Harness& h) {
+  auto trace = std::make_shared<RunTrace>();
+  trace->clear(h.num_inst());
+  h.add_monitor([trace](Harness& edge) {
+    Vcmb_tb_top& dut = edge.dut();
+    const uint64_t cycle = edge.cycle();
+    const bool busy = dut.o_busy;
+    const bool done = dut.o_done;
+    const bool rom_mode = edge.num_rom() > 0 && pin(dut.o_rom_test_mode, 0, 1);
+    if (busy && !trace->busy) trace->busy_rises.push_back(cycle);
+    if (done && !trace->done) trace->done_rises.push_back(cycle);
+    if (rom_mode && !trace->rom_mode) trace->rom_mode_rises.push_back(cycle);
+    if (!rom_mode && trace->rom_mode) trace->rom_mode_falls.push_back(cycle);
+    trace->busy = busy;
+    trace->done = done;
+    trace->rom_mode = rom_mode;
+    for (int i = 0; i < edge.num_inst(); ++i) {
+      if (pin(dut.o_test_mode, i, 1)) trace->test_mode |= 1u << i;
+      if (!pin(dut.o_mem_ce, i, 1)) continue;
+      trace->accesses[i].push_back(cycle);
+      trace->last_addr[i] = static_cast<uint32_t>(pin(dut.o_mem_addr, i * kPortAddrW, kPortAddrW));
+    }
+    if (edge.num_rom() > 0 && pin(dut.o_rom_ce, 0, 1)) {
+      trace->rom_reads.emplace_back(cycle, static_cast<uint32_t>(pin(dut.o_rom_addr, 0, kPortAddrW)));
+    }
+  });
+  return trace;
+}
+
+uint32_t verdict_of(uint32_t reg, int inst) { return (reg >> (2 * (inst % 16))) & 3u; }
+
+constexpr uint32_t kVerdictRepairable = 1;
+constexpr uint32_t kVerdictNotRun = 3;
+
+// Accesses of an instance whose slot left the sequencer before the given cycle
+uint32_t accesses_before(const std::vector<uint64_t>& cycles, uint64_t slot_lag, uint64_t cycle) {
+  return static_cast<uint32_t>(std::count_if(cycles.begin(), cycles.end(),
+                                             [&](uint64_t access) { return access < cycle + slot_lag; }));
+}
+
+// Last slot issued after an ABORT. "Issue stops at once" leaves open whether the
+// slot leaving the sequencer in the accepted cycle itself still goes, so either
+// reading passes, but one sweep must keep to one of them.
+struct IssueCut {
+  int lag = -1;  // slots before the accepted cycle plus lag are issued, -1 while not yet seen
+
+  // Checks the accesses seen, where want[k] counts the slots before the accepted cycle plus k
+  bool match(size_t seen, const std::array<uint32_t, 2>& want) {
+    if (want[0] == want[1]) return seen == want[0];
+    for (int k = 0; k < 2; ++k) {
+      if (seen != want[k]) continue;
+      if (lag >= 0 && lag != k) return false;
+      lag = k;
+      return true;
+    }
+    return false;
+  }
+
+  uint64_t end(uint64_t accepted) const { return accepted + (lag < 0 ? 0 : lag); }
+};
+
+std::array<uint32_t, 2> issued_counts(const std::vector<uint64_t>& cycles, uint64_t slot_lag, uint64_t cycle) {
+  return {accesses_before(cycles, slot_lag, cycle), accesses_before(cycles, slot_lag, cycle + 1)};
+}
+
+// Registers read after a run
+struct RunEnd {
+  uint32_t status = 0;
+  uint32_t group = 0;
+  uint32_t inst_fail = 0;
+  uint32_t run_cycles = 0;
+  uint32_t ra_status = 0;
+  uint32_t verdicts = 0;
+  uint32_t irq = 0;
+  std::vector<uint32_t> fail_count;
+};
+
+// A host command or read aimed at one cycle. APB transfers are posted so that
+// PREADY comes R - 3 cycles after the cycle of acceptance. A TAP command waits in
+// Pause-DR, TCK is held and released at a fixed distance before the aim, so its
+// edges keep one phase to i_clk from there on.
+class RunBench {
+ public:
+  explicit RunBench(uint64_t seed)
+      : h_(make_harness(seed, case_bound(0))), trace_(trace_runs(*h_)), apb_(*h_) {
+    R = access_cycles(*h_);
+    fabric = h_->fabric_lat();
+  }
+
+  Harness& h() { return *h_; }
+  RunTrace& trace() { return *trace_; }
+  uint32_t R = 0;
+  uint32_t fabric = 0;
+  int64_t pin_lag = 0;  // o_busy rise after the accepted cycle that an APB START's PREADY gives
+  std::array<int64_t, 2> tap_delay{};  // acceptance after the TCK release, by the TCK level held
+
+  // Cycle from which an APB write with this PREADY edge is seen
+  uint64_t apb_accepted_at(const ApbBfm::Transfer& t) const {
+    return static_cast<uint64_t>(static_cast<int64_t>(t.end_cycle) - R + kAcceptLat + pin_lag);
+  }
+
+  // Posts an APB transfer accepted (writes) or performed (reads) in the given cycle,
+  // SIZE_MAX when that cycle is too close
+  size_t apb_at(uint64_t cycle, const ApbBfm::Transfer& item) {
+    const int64_t lag = item.write ? static_cast<int64_t>(kAcceptLat) : static_cast<int64_t>(kPerformLat);
+    const int64_t end = static_cast<int64_t>(cycle) - pin_lag + R - lag;
+    return apb_.post_at(*h_, static_cast<uint64_t>(end), item);
+  }
+
+  ApbBfm::Transfer apb_result(size_t index) {
+    h_->apb().wait_idle();
+    return h_->apb().results()[index];
+  }
+
+  // START over APB with nothing in the way, the accepted cycle from its PREADY
+  uint64_t start_apb(const char* label) {
+    trace_->clear(h_->num_inst());
+    const ApbBfm::Transfer t = apb_.now(*h_, apb_transfer(true, kCtrl, kStart));
+    check(apb_ok(t), "%s: START refused", label);
+    const uint64_t accepted = apb_accepted_at(t);
+    check(trace_->busy_rises.size() == 1 && trace_->busy_rises[0] == accepted,
+          "%s: o_busy rose at %lld, START accepted at %llu", label,
+          trace_->busy_rises.empty() ? -1ll : static_cast<long long>(trace_->busy_rises[0]),
+          static_cast<unsigned long long>(accepted));
+    return accepted;
+  }
+
+  void tap_park(uint32_t addr, uint32_t data) { h_->tap().launch_parked(true, addr, data); }
+
+  // Launches the parked command so that it is accepted in the given cycle
+  bool tap_fire(uint64_t cycle) {
+    const int64_t most = std::max(tap_delay[0], tap_delay[1]);
+    const int64_t hold_at = static_cast<int64_t>(cycle) - most - 4;
+    if (hold_at < static_cast<int64_t>(h_->cycle())) return false;
+    h_->clock(static_cast<uint64_t>(hold_at) - h_->cycle());
+    h_->hold_tck(true);
+    const int level = h_->dut().i_tck ? 1 : 0;
+    h_->clock(static_cast<uint64_t>(static_cast<int64_t>(cycle) - tap_delay[level]) - h_->cycle());
+    h_->hold_tck(false);
+    h_->tap().unpark();
+    return true;
+  }
+
+  RegResult tap_response() { return TapBfm::decode(poll_response(*h_)); }
+
+  // o_busy against an APB START, then the TAP's acceptance after a TCK release at
+  // each level, twice each. The run is set up by the caller and aborted after each START.
+  void calibrate() {
+    trace_->clear(h_->num_inst());
+    const ApbBfm::Transfer t = apb_.now(*h_, apb_transfer(true, kCtrl, kStart));
+    check(apb_ok(t) && trace_->busy_rises.size() == 1, "calibration: APB START refused or no o_busy rise");
+    if (trace_->busy_rises.size() != 1) return;
+    pin_lag = static_cast<int64_t>(trace_->busy_rises[0]) -
+              (static_cast<int64_t>(t.end_cycle) - R + static_cast<int64_t>(kAcceptLat));
+    abort_run(*h_);
+    for (const int level : {0, 1}) {
+      int64_t seen = -1;
+      for (int k = 0; k < 2; ++k) {
+        tap_park(kCtrl, kStart);
+        h_->run_until([&] { return (h_->dut().i_tck ? 1 : 0) == level; }, 100);
+        h_->hold_tck(true);
+        h_->clock(20);
+        const uint64_t release = h_->cycle();
+        trace_->clear(h_->num_inst());
+        h_->hold_tck(false);
+        h_->tap().unpark();
+        const RegResult response = tap_response();
+        check(response.ok() && trace_->busy_rises.size() == 1, "calibration: TAP START %s",
+              response_text(response).c_str());
+        if (trace_->busy_rises.size() != 1) return;
+        const int64_t delay = static_cast<int64_t>(trace_->busy_rises[0] - release);
+        check(seen < 0 || seen == delay, "calibration: TAP START accepted %lld and %lld cycles after the release",
+              static_cast<long long>(seen), static_cast<long long>(delay));
+        seen = delay;
+        abort_run(*h_);
+      }
+      tap_delay[level] = seen;
+    }
+    note("o_busy %lld cycles after the accepted cycle of an APB START, TAP accepted %lld or %lld cycles after "
+         "TCK is released low or high",
+         static_cast<long long>(pin_lag), static_cast<long long>(tap_delay[0]), static_cast<long long>(tap_delay[1]));
+  }
+
+  bool wait_end(uint64_t cycles = 100000) { return wait_run_end(*h_, cycles); }
+
+  RunEnd read_end(const std::vector<int>& insts) {
+    RunEnd end;
+    end.status = read_ok(*h_, Master::kApb, kStatus);
+    end.group = read_ok(*h_, Master::kApb, kGroup);
+    end.inst_fail = read_ok(*h_, Master::kApb, kInstFail);
+    end.run_cycles = read_ok(*h_, Master::kApb, kRunCycles);
+    end.ra_status = read_ok(*h_, Master::kApb, kRaStatus);
+    end.verdicts = read_ok(*h_, Master::kApb, kRaVerdictLo);
+    end.irq = read_ok(*h_, Master::kApb, kIrqStatus);
+    end.fail_count.assign(h_->num_inst(), 0);
+    for (const int i : insts) end.fail_count[i] = read_ok(*h_, Master::kApb, kFailCount + i);
+    return end;
+  }
+
+ private:
+  std::unique_ptr<Harness> h_;
+  std::shared_ptr<RunTrace> trace_;
+  ApbAim apb_;
+};
+
+// Three groups of one small instance each: {2}, {3} and {6}, with a budget of 3
+// that instance 6 exceeds alone. Each instance has one stuck cell. Instance 3 has it
+// at the last address it reads, so the last slot of its group fails, and instance 6
+// has it at its own last address.
+struct GroupSetup {
+  static constexpr int kFirst = 2;
+  static constexpr int kMiddle = 3;
+  static constexpr int kLast = 6;
+  static constexpr uint32_t kBudget = 3;
+  uint32_t sel = (1u << kFirst) | (1u << kMiddle) | (1u << kLast);
+  std::vector<uint32_t> groups;
+  RunOutcome want;
+};
+
+GroupSetup setup_groups(RunBench& bench) {
+  Harness& h = bench.h();
+  GroupSetup setup;
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
+  uint32_t overweight = 0;
+  setup.groups = RefModel::form_groups(shapes, setup.sel, GroupSetup::kBudget, &overweight);
+  check(setup.groups == std::vector<uint32_t>({1u << GroupSetup::kFirst, 1u << GroupSetup::kMiddle,
+                                               1u << GroupSetup::kLast}),
+        "groups of the model differ from {2}, {3}, {6}");
+  for (const int i : {GroupSetup::kMiddle, GroupSetup::kLast}) {
+    const InstShape& shape = h.shape(i);
+    const int64_t last = element_address(shape, kLinear, false, false, 0, shape.depth - 1);
+    h.mem(i).add_fault(saf(static_cast<uint32_t>(last), 1));
+  }
+  h.mem(GroupSetup::kFirst).add_fault(saf(5, 2));
+
+  const RunConfig config = make_config(h, kSrcUcode, setup.sel, write_read(), GroupSetup::kBudget);
+  load_program(h, config);
+  setup.want = predict(h, config);
+  write_ok(h, Master::kApb, kInstSel, setup.sel);
+  write_ok(h, Master::kApb, kToggleBudget, GroupSetup::kBudget);
+  write_ok(h, Master::kApb, kMode, kSrcUcode);
+  h.clock(40);
+  return setup;
+}
+
+// One run to its end, with its pins and registers
+struct Reference {
+  uint64_t accepted = 0;
+  uint64_t done = 0;
+  RunEnd end;
+  std::vector<std::vector<uint64_t>> accesses;
+  std::vector<uint32_t> last_addr;
+};
+
+Reference reference_run(RunBench& bench, const GroupSetup& setup) {
+  Harness& h = bench.h();
+  arm(h, case_bound(100000));
+  Reference ref;
+  ref.accepted = bench.start_apb("reference run");
+  check(bench.wait_end(), "reference run did not end");
+  h.clock(300);
+  ref.end = bench.read_end({GroupSetup::kFirst, GroupSetup::kMiddle, GroupSetup::kLast});
+  ref.done = bench.trace().done_rises.empty() ? 0 : bench.trace().done_rises[0];
+  ref.accesses = bench.trace().accesses;
+  ref.last_addr = bench.trace().last_addr;
+  check((ref.end.status & kStRunBits) == (kStReady | kStDone | kStFail), "reference run: STATUS 0x%08x",
+        ref.end.status);
+  check(ref.end.run_cycles == ref.done - ref.accepted, "reference run: RUN_CYCLES %u, done rose %llu cycles after START",
+        ref.end.run_cycles, static_cast<unsigned long long>(ref.done - ref.accepted));
+  check(ref.end.ra_status == kRaValid, "reference run: RA_STATUS 0x%x", ref.end.ra_status);
+  for (const int i : {GroupSetup::kFirst, GroupSetup::kMiddle, GroupSetup::kLast}) {
+    check(ref.end.fail_count[i] == setup.want.fail_count[i] && ref.end.fail_count[i] == 1,
+          "reference run: FAIL_COUNT[%d] %u, model %u", i, ref.end.fail_count[i], setup.want.fail_count[i]);
+    check(verdict_of(ref.end.verdicts, i) == kVerdictRepairable, "reference run: verdict of instance %d is %u", i,
+          verdict_of(ref.end.verdicts, i));
+    check(ref.accesses[i].size() == 2ull * h.shape(i).depth, "reference run: %zu accesses of instance %d",
+          ref.accesses[i].size(), i);
+  }
+  for (const int i : {GroupSetup::kMiddle, GroupSetup::kLast}) {
+    const InstShape& shape = h.shape(i);
+    check(ref.last_addr[i] == element_address(shape, kLinear, false, false, 0, shape.depth - 1),
+          "reference run: last access of instance %d at 0x%x", i, ref.last_addr[i]);
+  }
+  return ref;
+}
+
+// Cycles from a slot leaving the sequencer to its access on the instance's port
+uint64_t slot_lag(RunBench& bench, int inst) {
+  return bench.fabric + 6 - bench.h().shape(inst).read_lat;
+}
+
+struct Window {
+  uint64_t last_slot = 0;   // last slot of the ending group, from START accepted
+  uint64_t first_next = 0;  // first slot of the next group
+};
+
+Window group_window(RunBench& bench, const Reference& ref, int ending, int next) {
+  Window w;
+  w.last_slot = ref.accesses[ending].back() - slot_lag(bench, ending) - ref.accepted;
+  w.first_next = next < 0 ? 0 : ref.accesses[next].front() - slot_lag(bench, next) - ref.accepted;
+  return w;
+}
+
+// ABORT ACROSS A GROUP CHANGE
+
+// The run has three groups, and an ABORT from one host is accepted in every cycle
+// from the last slot of group {3} to two cycles past the first slot of group {6}.
+// Slots up to the ABORT are issued and complete, none later. Group {2} keeps its
+// verdict. Group {3} is sealed exactly when the ABORT is accepted in or after the
+// cycle e in which its drain ends, and reads "not run" otherwise. Group {6} reads
+// "not run" and has no compare, and RA_STATUS.valid stays 0.
+//
+// Groups {3} and {6} both end with one failing read in their last slot and nothing
+// held, so their drains take equally long. The e of group {6} is two cycles before
+// done of the plain run, which gives the e of group {3}.
+void abort_group_change(Master via) {
+  RunBench bench(via == Master::kApb ? 6111 : 6112);
+  Harness& h = bench.h();
+  const GroupSetup setup = setup_groups(bench);
+  bench.calibrate();
+  const Reference ref = reference_run(bench, setup);
+  const Window w = group_window(bench, ref, GroupSetup::kMiddle, GroupSetup::kLast);
+  const uint64_t switch_earliest = w.last_slot + bench.fabric + 11;
+  const uint64_t drain = ref.done - ref.accepted - 2 - group_window(bench, ref, GroupSetup::kLast, -1).last_slot;
+  const uint64_t drained = w.last_slot + drain;  // e of group {3}
+  check(drained >= switch_earliest && w.first_next >= drained + 2,
+        "group {3} drained at START + %llu, its last slot at START + %llu and the first of group {6} at START + %llu",
+        static_cast<unsigned long long>(drained), static_cast<unsigned long long>(w.last_slot),
+        static_cast<unsigned long long>(w.first_next));
+  note("group {3} last slot at START + %llu, drained at START + %llu, group {6} first slot at START + %llu, done at "
+       "START + %llu",
+       static_cast<unsigned long long>(w.last_slot), static_cast<unsigned long long>(drained),
+       static_cast<unsigned long long>(w.first_next), static_cast<unsigned long long>(ref.done - ref.accepted));
+  const std::vector<int> insts = {GroupSetup::kFirst, GroupSetup::kMiddle, GroupSetup::kLast};
+
+  std::string sealed_trail;
+  std::string group_trail;
+  IssueCut cut;
+  bool next_group_seen = false;
+  for (uint64_t offset = w.last_slot - 1; offset <= w.first_next + 2; ++offset) {
+    arm(h, case_bound(100000));
+    std::string label = std::string(master_name(via)) + " ABORT at START + " + std::to_string(offset);
+    if (via == Master::kTap) bench.tap_park(kCtrl, kAbort);
+    const uint64_t accepted = bench.start_apb(label.c_str());
+    const uint64_t aim = accepted + offset;
+    bool aimed = false;
+    RegResult tap;
+    if (via == Master::kApb) {
+      const size_t index = bench.apb_at(aim, apb_transfer(true, kCtrl, kAbort));
+      aimed = index != SIZE_MAX && apb_ok(bench.apb_result(index));
+    } else {
+      aimed = bench.tap_fire(aim);
+      tap = bench.tap_response();
+      aimed = aimed && tap.ok();
+    }
+    check(aimed, "%s: ABORT not placed or refused", label.c_str());
+    check(bench.wait_end(), "%s: run did not end", label.c_str());
+    h.clock(300);
+    const RunEnd end = bench.read_end(insts);
+    const RunTrace& t = bench.trace();
+
+    check((end.status & kStRunBits) == (kStReady | kStDone | kStFail | kStAborted), "%s: STATUS 0x%08x", label.c_str(),
+          end.status);
+    check(end.ra_status == 0, "%s: RA_STATUS 0x%x after the aborted run", label.c_str(), end.ra_status);
+    const uint64_t done = t.done_rises.empty() ? 0 : t.done_rises[0];
+    check(done != 0 && done <= accepted + (ref.done - ref.accepted), "%s: done at START + %lld, %llu without ABORT",
+          label.c_str(), done ? static_cast<long long>(done - accepted) : -1ll,
+          static_cast<unsigned long long>(ref.done - ref.accepted));
+    check(end.run_cycles == done - accepted, "%s: RUN_CYCLES %u, done at START + %llu", label.c_str(), end.run_cycles,
+          static_cast<unsigned long long>(done - accepted));
+
+    // Slots issued up to the ABORT only
+    for (const int i : insts) {
+      const std::array<uint32_t, 2> want = issued_counts(ref.accesses[i], slot_lag(bench, i) + ref.accepted, offset);
+      check(cut.match(t.accesses[i].size(), want),
+            "%s: %zu accesses of instance %d, %u slots before the ABORT, %u up to it, %s so far", label.c_str(),
+            t.accesses[i].size(), i, want[0], want[1], cut.lag < 0 ? "neither" : (cut.lag ? "up to" : "before"));
+    }
+    const bool last_issued = cut.end(offset) > w.last_slot;
+    const uint32_t fail_middle = last_issued ? 1 : 0;
+    check(end.fail_count[GroupSetup::kFirst] == 1 && end.fail_count[GroupSetup::kMiddle] == fail_middle &&
+              end.fail_count[GroupSetup::kLast] == 0,
+          "%s: FAIL_COUNT %u, %u, %u of instances 2, 3, 6, expected 1, %u, 0", label.c_str(),
+          end.fail_count[GroupSetup::kFirst], end.fail_count[GroupSetup::kMiddle], end.fail_count[GroupSetup::kLast],
+          fail_middle);
+    const uint32_t inst_fail = (1u << GroupSetup::kFirst) | (fail_middle << GroupSetup::kMiddle);
+    check(end.inst_fail == inst_fail, "%s: INST_FAIL 0x%x, expected 0x%x", label.c_str(), end.inst_fail, inst_fail);
+
+    // Groups and verdicts
+    const bool next_started = cut.end(offset) > w.first_next;
+    check(verdict_of(end.verdicts, GroupSetup::kFirst) == kVerdictRepairable, "%s: verdict of instance 2 is %u",
+          label.c_str(), verdict_of(end.verdicts, GroupSetup::kFirst));
+    check(verdict_of(end.verdicts, GroupSetup::kLast) == kVerdictNotRun, "%s: verdict of instance 6 is %u",
+          label.c_str(), verdict_of(end.verdicts, GroupSetup::kLast));
+    const uint32_t middle = verdict_of(end.verdicts, GroupSetup::kMiddle);
+    const bool sealed = middle == kVerdictRepairable;
+    const uint32_t want_middle = offset >= drained ? kVerdictRepairable : kVerdictNotRun;
+    check(middle == want_middle, "%s: verdict of instance 3 is %u, expected %u with group {3} drained at START + %llu",
+          label.c_str(), middle, want_middle, static_cast<unsigned long long>(drained));
+    const bool in_next = end.group == (1u << GroupSetup::kLast);
+    check(in_next || end.group == (1u << GroupSetup::kMiddle), "%s: GROUP 0x%x", label.c_str(), end.group);
+    check(!in_next || offset > switch_earliest, "%s: GROUP shows {6} before the earliest group change",
+          label.c_str());
+    check(!next_started || in_next, "%s: GROUP 0x%x after group {6} issued slots", label.c_str(), end.group);
+    check(!next_group_seen || in_next, "%s: GROUP back at {3} after a later group change", label.c_str());
+    next_group_seen |= in_next;
+    sealed_trail += sealed ? 's' : '.';
+    group_trail += in_next ? '6' : '3';
+  }
+  note("%s ABORT from START + %llu: group {3} sealed %s, GROUP %s, the slot of the accepted cycle %s",
+       master_name(via), static_cast<unsigned long long>(w.last_slot - 1), sealed_trail.c_str(), group_trail.c_str(),
+       cut.lag == 1 ? "issued" : "not issued");
+
+  // A later run is a plain run again
+  const Reference again = reference_run(bench, setup);
+  check(again.end.run_cycles == ref.end.run_cycles, "run after the sweep: RUN_CYCLES %u, first run %u",
+        again.end.run_cycles, ref.end.run_cycles);
+}
+
+void test_abort_group_change_apb() { abort_group_change(Master::kApb); }
+void test_abort_group_change_tap() { abort_group_change(Master::kTap); }
+
+// ABORT ACROSS THE END OF THE LAST GROUP
+
+// APB ABORT accepted in every cycle from the last slot of group {6} to two cycles
+// after done rises. An ABORT performed before the done cycle ends the run aborted,
+// no later than a plain run, with RA_STATUS.valid at 0. Group {6} reads its verdict
+// when the ABORT was accepted in or after the cycle e in which its drain ends, two
+// cycles before done of the plain run, and "not run" otherwise. An ABORT performed
+// in the done cycle or later has no effect, and the analysis becomes valid with
+// every verdict repairable.
+void test_abort_run_end() {
+  RunBench bench(6113);
+  Harness& h = bench.h();
+  const GroupSetup setup = setup_groups(bench);
+  bench.calibrate();
+  const Reference ref = reference_run(bench, setup);
+  const Window w = group_window(bench, ref, GroupSetup::kLast, -1);
+  const uint64_t run_cycles = ref.done - ref.accepted;
+  note("group {6} last slot at START + %llu, done at START + %llu", static_cast<unsigned long long>(w.last_slot),
+       static_cast<unsigned long long>(run_cycles));
+  const std::vector<int> insts = {GroupSetup::kFirst, GroupSetup::kMiddle, GroupSetup::kLast};
+
+  const uint64_t drained = run_cycles - 2;  // e of group {6}
+  std::string trail;
+  IssueCut cut;
+  for (uint64_t offset = w.last_slot - 1; offset <= run_cycles + 2; ++offset) {
+    arm(h, case_bound(100000));
+    const std::string label = "APB ABORT at START + " + std::to_string(offset);
+    write_ok(h, Master::kApb, kIrqStatus, 0xF);
+    const uint64_t accepted = bench.start_apb(label.c_str());
+    const size_t index = bench.apb_at(accepted + offset, apb_transfer(true, kCtrl, kAbort));
+    check(index != SIZE_MAX && apb_ok(bench.apb_result(index)), "%s: ABORT not placed or refused", label.c_str());
+    check(bench.wait_end(), "%s: run did not end", label.c_str());
+    h.clock(300);
+    const RunEnd end = bench.read_end(insts);
+    const RunTrace& t = bench.trace();
+    const uint64_t done = t.done_rises.empty() ? 0 : t.done_rises[0] - accepted;
+
+    // Performed in cycle offset - 1, which must come before done
+    const bool aborted = offset - 1 < run_cycles;
+    const uint32_t want_status = kStReady | kStDone | kStFail | (aborted ? kStAborted : 0u);
+    check((end.status & kStRunBits) == want_status, "%s: STATUS 0x%08x, expected 0x%08x", label.c_str(), end.status,
+          want_status);
+    check(end.run_cycles == done, "%s: RUN_CYCLES %u, done at START + %llu", label.c_str(), end.run_cycles,
+          static_cast<unsigned long long>(done));
+    check((end.irq & (kIrqDone | kIrqError)) == kIrqDone, "%s: IRQ_STATUS 0x%x", label.c_str(), end.irq);
+    const std::array<uint32_t, 2> want_last =
+        issued_counts(ref.accesses[GroupSetup::kLast], slot_lag(bench, GroupSetup::kLast) + ref.accepted, offset);
+    check(cut.match(t.accesses[GroupSetup::kLast].size(), want_last),
+          "%s: %zu accesses of instance 6, %u slots before the ABORT, %u up to it", label.c_str(),
+          t.accesses[GroupSetup::kLast].size(), want_last[0], want_last[1]);
+    const bool last_issued = cut.end(offset) > w.last_slot;
+    check(done != 0 && (aborted ? done <= run_cycles : done == run_cycles), "%s: done at START + %llu, %llu without ABORT",
+          label.c_str(), static_cast<unsigned long long>(done), static_cast<unsigned long long>(run_cycles));
+    check(end.fail_count[GroupSetup::kLast] == (last_issued ? 1u : 0u), "%s: FAIL_COUNT[6] %u", label.c_str(),
+          end.fail_count[GroupSetup::kLast]);
+
+    const uint32_t last = verdict_of(end.verdicts, GroupSetup::kLast);
+    check(verdict_of(end.verdicts, GroupSetup::kFirst) == kVerdictRepairable &&
+              verdict_of(end.verdicts, GroupSetup::kMiddle) == kVerdictRepairable,
+          "%s: verdicts 0x%08x, instances 2 and 3 must read repairable", label.c_str(), end.verdicts);
+    const uint32_t want_verdict = offset >= drained ? kVerdictRepairable : kVerdictNotRun;
+    check(last == want_verdict, "%s: verdict of instance 6 is %u, expected %u with group {6} drained at START + %llu",
+          label.c_str(), last, want_verdict, static_cast<unsigned long long>(drained));
+    check(end.ra_status == (aborted ? 0u : kRaValid), "%s: RA_STATUS 0x%x after the %s run", label.c_str(),
+          end.ra_status, aborted ? "aborted" : "complete");
+    const bool sealed = last == kVerdictRepairable;
+    trail += aborted ? (sealed ? 's' : '.') : 'c';
+  }
+  note("APB ABORT from START + %llu: %s (. not sealed, s sealed, c complete), the slot of the accepted cycle %s",
+       static_cast<unsigned long long>(w.last_slot - 1), trail.c_str(), cut.lag == 1 ? "issued" : "not issued");
+}
+
+// START FROM THE OTHER HOST AROUND DONE
+
+// A run started by one host, and a START from the other host accepted, or refused,
+// in every cycle from five before done to five after. A START performed before the
+// done cycle is refused, and one performed in it or later is accepted. The first
+// run keeps its RUN_CYCLES, and the second runs every group with the same
+// RUN_CYCLES and counts.
+void start_around_done(Master second) {
+  RunBench bench(second == Master::kTap ? 6114 : 6115);
+  Harness& h = bench.h();
+  const GroupSetup setup = setup_groups(bench);
+  bench.calibrate();
+  const Reference ref = reference_run(bench, setup);
+  const uint64_t run_cycles = ref.done - ref.accepted;
+  const std::vector<int> insts = {GroupSetup::kFirst, GroupSetup::kMiddle, GroupSetup::kLast};
+
+  std::string trail;
+  for (int64_t offset = -5; offset <= 5; ++offset) {
+    arm(h, case_bound(200000));
+    const std::string label = std::string(master_name(second)) + " START performed at done " +
+                              (offset - 1 < 0 ? "- " : "+ ") + std::to_string(std::llabs(offset - 1));
+    uint64_t first = 0;
+    if (second == Master::kTap) {
+      bench.tap_park(kCtrl, kStart);
+      first = bench.start_apb(label.c_str());
+    } else {
+      bench.tap_park(kCtrl, kStart);
+      h.clock(20);
+      bench.trace().clear(h.num_inst());
+      bench.tap_fire(h.cycle() + 200);
+      check(bench.tap_response().ok(), "%s: first START over the TAP refused", label.c_str());
+      first = bench.trace().busy_rises.empty() ? 0 : bench.trace().busy_rises[0];
+    }
+    const uint64_t aim = first + run_cycles + static_cast<uint64_t>(offset);
+    bool accepted = false;
+    bool placed = false;
+    if (second == Master::kTap) {
+      bench.tap_park(kCtrl, kStart);
+      placed = bench.tap_fire(aim);
+      const RegResult response = bench.tap_response();
+      accepted = response.ok();
+      check(accepted || refused(response), "%s: TAP response %s", label.c_str(), response_text(response).c_str());
+    } else {
+      const size_t index = bench.apb_at(aim, apb_transfer(true, kCtrl, kStart));
+      placed = index != SIZE_MAX;
+      if (placed) {
+        const ApbBfm::Transfer t = bench.apb_result(index);
+        accepted = apb_ok(t);
+        check(accepted || apb_refused(t), "%s: APB transfer not completed", label.c_str());
+      }
+    }
+    check(placed, "%s: START not placed", label.c_str());
+    const bool want_accepted = offset - 1 >= 0;
+    check(accepted == want_accepted, "%s: START %s", label.c_str(), accepted ? "accepted" : "refused");
+    check(bench.wait_end(), "%s: run did not end", label.c_str());
+    h.clock(300);
+    const RunTrace& t = bench.trace();
+    check(!t.done_rises.empty() && t.done_rises[0] == first + run_cycles, "%s: first run done at START + %lld",
+          label.c_str(), t.done_rises.empty() ? -1ll : static_cast<long long>(t.done_rises[0] - first));
+    const RunEnd end = bench.read_end(insts);
+    check((end.status & kStRunBits) == (kStReady | kStDone | kStFail) && end.ra_status == kRaValid,
+          "%s: STATUS 0x%08x, RA_STATUS 0x%x", label.c_str(), end.status, end.ra_status);
+    check(end.run_cycles == run_cycles, "%s: RUN_CYCLES %u, %llu without the second START", label.c_str(),
+          end.run_cycles, static_cast<unsigned long long>(run_cycles));
+    check(t.busy_rises.size() == (accepted ? 2u : 1u), "%s: o_busy rose %zu times", label.c_str(),
+          t.busy_rises.size());
+    if (accepted && t.busy_rises.size() == 2) {
+      check(t.busy_rises[1] == aim, "%s: second START accepted at done + %lld, aimed at done + %lld", label.c_str(),
+            static_cast<long long>(t.busy_rises[1]) - static_cast<long long>(first + run_cycles),
+            static_cast<long long>(offset));
+      check(t.done_rises.size() == 2 && t.done_rises[1] == aim + run_cycles, "%s: second run done %lld cycles after its START",
+            label.c_str(), t.done_rises.size() == 2 ? static_cast<long long>(t.done_rises[1] - aim) : -1ll);
+    }
+    for (const int i : insts) {
+      const size_t want = (accepted ? 2u : 1u) * ref.accesses[i].size();
+      check(t.accesses[i].size() == want, "%s: %zu accesses of instance %d, expected %zu", label.c_str(),
+            t.accesses[i].size(), i, want);
+      check(end.fail_count[i] == 1, "%s: FAIL_COUNT[%d] %u", label.c_str(), i, end.fail_count[i]);
+      check(verdict_of(end.verdicts, i) == kVerdictRepairable, "%s: verdict of instance %d is %u", label.c_str(), i,
+            verdict_of(end.verdicts, i));
+    }
+    trail += accepted ? 'a' : 'r';
+  }
+  note("%s START at done - 5 to done + 5 (accepted cycle): %s (r refused, a accepted)", master_name(second),
+       trail.c_str());
+}
+
+void test_tap_start_around_done() { start_around_done(Master::kTap); }
+void test_apb_start_around_done() { start_around_done(Master::kApb); }
+
+// ROM TEST AT DONE
+
+// MISR of ROM 0 over its whole contents
+uint32_t rom_signature(Harness& h, uint32_t poly) {
+  const RomShape& shape = h.rom_shape(0);
+  const DataWord mask = DataWord::ones(static_cast<int>(shape.width));
+  uint32_t misr = 0xFFFFFFFFu;
+  for (uint32_t a = 0; a < shape.depth; ++a) {
+    const DataWord word = h.rom_read(0, a) & mask;
+    uint32_t folded = 0;
+    for (int k = 0; k < 5; ++k) folded ^= static_cast<uint32_t>(word.w[(32 * k) / 64] >> ((32 * k) % 64));
+    misr = ((misr << 1) ^ ((misr >> 31) ? poly : 0u)) ^ folded;
+  }
+  return misr;
+}
+
+struct RomRun {
+  uint64_t accepted = 0;
+  uint64_t done = 0;
+  uint32_t status = 0;
+  uint32_t rom_status = 0;
+  uint32_t signature = 0;
+  uint32_t run_cycles = 0;
+};
+
+// A ROM run of ROM 0 with one of two MISR constants, so that the signature of
+// every run differs from the one before. The caller keeps the signature that
+// ROM_SIG[0] holds.
+class RomBench {
+ public:
+  explicit RomBench(RunBench& bench) : bench_(bench) {
+    Harness& h = bench.h();
+    check(h.num_rom() >= 1, "no ROM in the build");
+    for (int k = 0; k < 2; ++k) signatures_[k] = rom_signature(h, kPolys[k]);
+    check(signatures_[0] != signatures_[1], "both MISR constants give the signature 0x%08x", signatures_[0]);
+    write_ok(h, Master::kApb, kRomSel, 1);
+    write_ok(h, Master::kApb, kMode, kSrcRom);
+  }
+
+  // The other constant, and ROM_EXP[0] right or wrong for it
+  void prepare(bool matching) {
+    Harness& h = bench_.h();
+    next_ ^= 1;
+    write_ok(h, Master::kApb, kMisrPoly, kPolys[next_]);
+    write_ok(h, Master::kApb, kRomExp, matching ? signatures_[next_] : ~signatures_[next_]);
+  }
+
+  uint32_t signature() const { return signatures_[next_]; }
+  uint32_t kept = 0;  // ROM_SIG[0] now, 0 after reset
+
+ private:
+  static constexpr std::array<uint32_t, 2> kPolys = {0x04C11DB7u, 0x1EDC6F41u};
+  RunBench& bench_;
+  std::array<uint32_t, 2> signatures_{};
+  int next_ = 1;
+};
+
+// A ROM run with the right and with a wrong expected value, each ended normally: the
+// pins of the sweep timing, then ROM_STATUS, ROM_SIG[0] and STATUS read in every
+// cycle from three before done to two after, each from a run of its own. A read
+// performed before the done cycle sees the run busy, ROM_STATUS 0 and the signature
+// of the run before, and one performed in it or later sees the new values.
+void test_rom_done() {
+  RunBench bench(6116);
+  Harness& h = bench.h();
+  write_ok(h, Master::kApb, kInstSel, 1);
+  write_ok(h, Master::kApb, kMode, kSrcUcode);
+  check(!h.load_ucode({pause(20000), end()}), "microcode load refused");
+  bench.calibrate();
+  RomBench rom(bench);
+  const uint32_t depth = h.rom_shape(0).depth;
+  const uint64_t run_cycles = depth + bench.fabric + 15;
+
+  for (const bool matching : {true, false}) {
+    const uint32_t want_rom = 1u | (matching ? 0u : 0x100u);
+    const uint32_t want_status = kStReady | kStDone | (matching ? 0u : kStFail);
+    const char* kind = matching ? "matching ROM_EXP" : "wrong ROM_EXP";
+
+    // Pins of a full run
+    arm(h, case_bound(100000));
+    rom.prepare(matching);
+    const uint64_t accepted = bench.start_apb(kind);
+    check(bench.wait_end(), "%s: ROM run did not end", kind);
+    h.clock(10);
+    const RunTrace& t = bench.trace();
+    const uint64_t done = t.done_rises.empty() ? 0 : t.done_rises[0];
+    check(done - accepted == run_cycles, "%s: done %llu cycles after START, RUN_CYCLES must be %llu", kind,
+          static_cast<unsigned long long>(done - accepted), static_cast<unsigned long long>(run_cycles));
+    check(t.rom_mode_rises.size() == 1 && t.rom_mode_rises[0] == accepted + 2, "%s: o_rom_test_mode rose at START + %lld",
+          kind, t.rom_mode_rises.empty() ? -1ll : static_cast<long long>(t.rom_mode_rises[0] - accepted));
+    check(t.rom_mode_falls.size() == 1 && t.rom_mode_falls[0] == done + 1, "%s: o_rom_test_mode fell at done + %lld",
+          kind, t.rom_mode_falls.empty() ? -1ll : static_cast<long long>(t.rom_mode_falls[0] - done));
+    bool in_order = t.rom_reads.size() == depth;
+    for (size_t a = 0; in_order && a < t.rom_reads.size(); ++a) {
+      in_order = t.rom_reads[a].second == a && t.rom_reads[a].first == accepted + bench.fabric + 4 + a;
+    }
+    check(in_order, "%s: %zu ROM reads, not one per cycle from START + %u", kind, t.rom_reads.size(),
+          bench.fabric + 4);
+    const uint32_t run_reg = read_ok(h, Master::kApb, kRunCycles);
+    const uint32_t status = read_ok(h, Master::kApb, kStatus);
+    const uint32_t rom_status = read_ok(h, Master::kApb, kRomStatus);
+    const uint32_t signature = read_ok(h, Master::kApb, kRomSig);
+    check(run_reg == run_cycles, "%s: RUN_CYCLES %u, %llu", kind, run_reg, static_cast<unsigned long long>(run_cycles));
+    check((status & kStRunBits) == want_status && (status & kStRaValid) == 0, "%s: STATUS 0x%08x", kind, status);
+    check(read_ok(h, Master::kApb, kRaStatus) == 0 && read_ok(h, Master::kApb, kRaVerdictLo) == kAllNotRun,
+          "%s: RA_STATUS or RA_VERDICT_LO not at 0 and \"not run\" after a ROM run", kind);
+    check(rom_status == want_rom, "%s: ROM_STATUS 0x%x, expected 0x%x", kind, rom_status, want_rom);
+    check(signature == rom.signature(), "%s: ROM_SIG[0] 0x%08x, model 0x%08x", kind, signature, rom.signature());
+    rom.kept = rom.signature();
+
+    // Reads around done
+    struct Probe {
+      uint32_t addr;
+      const char* name;
+    };
+    for (const Probe& probe : {Probe{kRomStatus, "ROM_STATUS"}, Probe{kRomSig, "ROM_SIG[0]"}, Probe{kStatus, "STATUS"}}) {
+      std::string trail;
+      for (int64_t offset = -3; offset <= 2; ++offset) {
+        arm(h, case_bound(100000));
+        rom.prepare(matching);
+        const uint64_t start = bench.start_apb(kind);
+        const size_t index = bench.apb_at(start + run_cycles + static_cast<uint64_t>(offset),
+                                          apb_transfer(false, probe.addr));
+        check(index != SIZE_MAX, "%s: read of %s not placed", kind, probe.name);
+        if (index == SIZE_MAX) continue;
+        const ApbBfm::Transfer read = bench.apb_result(index);
+        check(bench.wait_end(), "%s: ROM run did not end", kind);
+        check(apb_ok(read), "%s: read of %s refused", kind, probe.name);
+        const bool after = offset >= 0;
+        uint32_t want = 0;
+        bool good = false;
+        if (probe.addr == kRomStatus) {
+          want = after ? want_rom : 0u;
+          good = read.rdata == want;
+        } else if (probe.addr == kRomSig) {
+          want = after ? rom.signature() : rom.kept;
+          good = read.rdata == want;
+        } else {
+          want = after ? want_status : (kStReady | kStBusy);
+          good = (read.rdata & kStRunBits) == want;
+        }
+        check(good, "%s: %s performed at done %+lld reads 0x%08x, expected 0x%08x", kind, probe.name,
+              static_cast<long long>(offset), read.rdata, want);
+        trail += good ? (after ? 'n' : 'o') : 'x';
+        rom.kept = rom.signature();
+      }
+      note("%s: %s at done - 3 to done + 2: %s (o before done, n after, x wrong)", kind, probe.name, trail.c_str());
+    }
+  }
+}
+
+// ABORT over the last reads of a ROM run, accepted in every cycle from 14 before the
+// read of the last address to two after done. An ABORT one cycle earlier presents
+// one read less. The ROM counts as swept exactly when its last address was read,
+// with its signature and differ bit, and otherwise keeps ROM_STATUS 0 and its old
+// signature. An ABORT performed in the done cycle or later has no effect.
+void test_rom_abort_end() {
+  RunBench bench(6117);
+  Harness& h = bench.h();
+  write_ok(h, Master::kApb, kInstSel, 1);
+  write_ok(h, Master::kApb, kMode, kSrcUcode);
+  check(!h.load_ucode({pause(20000), end()}), "microcode load refused");
+  bench.calibrate();
+  RomBench rom(bench);
+  const uint32_t depth = h.rom_shape(0).depth;
+  const uint64_t run_cycles = depth + bench.fabric + 15;
+  const uint64_t last_read = bench.fabric + 4 + depth - 1;
+
+  std::string trail;
+  int64_t lead = INT64_MIN;  // ABORT offset less the reads presented, the same in every cut run
+  for (uint64_t offset = last_read - 14; offset <= run_cycles + 2; ++offset) {
+    arm(h, case_bound(100000));
+    const std::string label = "ROM run, ABORT at START + " + std::to_string(offset);
+    rom.prepare(false);
+    const uint64_t accepted = bench.start_apb(label.c_str());
+    const size_t index = bench.apb_at(accepted + offset, apb_transfer(true, kCtrl, kAbort));
+    check(index != SIZE_MAX && apb_ok(bench.apb_result(index)), "%s: ABORT not placed or refused", label.c_str());
+    check(bench.wait_end(), "%s: run did not end", label.c_str());
+    h.clock(10);
+    const RunTrace& t = bench.trace();
+    const uint64_t done = t.done_rises.empty() ? 0 : t.done_rises[0];
+    const size_t reads = t.rom_reads.size();
+    const bool swept = reads > 0 && t.rom_reads.back().second == depth - 1;
+    const bool aborted = offset - 1 < run_cycles;
+    bool prefix = true;
+    for (size_t a = 0; prefix && a < reads; ++a) {
+      prefix = t.rom_reads[a].second == a && t.rom_reads[a].first == accepted + bench.fabric + 4 + a;
+    }
+    check(prefix, "%s: the %zu ROM reads are not addresses 0 up, one per cycle", label.c_str(), reads);
+    if (reads < depth) {
+      const int64_t seen = static_cast<int64_t>(offset) - static_cast<int64_t>(reads);
+      check(lead == INT64_MIN || seen == lead, "%s: %zu reads, %lld for the ABORT of the run before", label.c_str(),
+            reads, static_cast<long long>(offset) - 1 - lead);
+      lead = seen;
+    }
+    check(done == accepted + run_cycles || (aborted && done < accepted + run_cycles),
+          "%s: done at START + %lld", label.c_str(), static_cast<long long>(done - accepted));
+    check(t.rom_mode_falls.size() == 1 && t.rom_mode_falls[0] == done + 1, "%s: o_rom_test_mode fell at done + %lld",
+          label.c_str(), t.rom_mode_falls.empty() ? -1ll : static_cast<long long>(t.rom_mode_falls[0] - done));
+
+    const uint32_t status = read_ok(h, Master::kApb, kStatus);
+    const uint32_t rom_status = read_ok(h, Master::kApb, kRomStatus);
+    const uint32_t signature = read_ok(h, Master::kApb, kRomSig);
+    const uint32_t run_reg = read_ok(h, Master::kApb, kRunCycles);
+    const uint32_t want_rom = swept ? 0x101u : 0u;
+    const uint32_t want_status = kStReady | kStDone | (swept ? kStFail : 0u) | (aborted ? kStAborted : 0u);
+    check((status & kStRunBits) == want_status, "%s: STATUS 0x%08x, expected 0x%08x", label.c_str(), status,
+          want_status);
+    check(rom_status == want_rom, "%s: ROM_STATUS 0x%x, expected 0x%x with %zu reads", label.c_str(), rom_status,
+          want_rom, reads);
+    const uint32_t want_sig = swept ? rom.signature() : rom.kept;
+    check(signature == want_sig, "%s: ROM_SIG[0] 0x%08x, expected 0x%08x", label.c_str(), signature, want_sig);
+    check(run_reg == done - accepted, "%s: RUN_CYCLES %u, done at START + %llu", label.c_str(), run_reg,
+          static_cast<unsigned long long>(done - accepted));
+    if (swept) rom.kept = rom.signature();
+    trail += aborted ? (swept ? 's' : '.') : 'c';
+  }
+  note("ABORT from START + %llu: %s (. cut, s swept and aborted, c complete)",
+       static_cast<unsigned long long>(last_read - 14), trail.c_str());
+}
+
+// RUNS WITHOUT AN INSTANCE
+
+// START with INST_SEL = 0 ends at once with error 6 and aborted 0, and raises
+// RA_STATUS.valid with every verdict "not run". A TAP START meets an APB ABORT aimed
+// from R - 2 cycles after it to two cycles after done, and none of them changes the
+// outcome. The same holds with MODE.retest, which captures and applies nothing, and
+// for a ROM run with ROM_SEL = 0, which leaves the ROM registers as they were.
+void test_no_instance() {
+  RunBench bench(6118);
+  Harness& h = bench.h();
+  write_ok(h, Master::kApb, kInstSel, 1);
+  write_ok(h, Master::kApb, kMode, kSrcUcode);
+  check(!h.load_ucode({pause(20000), end()}), "microcode load refused");
+  bench.calibrate();
+  write_ok(h, Master::kApb, kInstSel, 0);
+  write_ok(h, Master::kApb, kMode, kMarchCm);
+  h.clock(20);
+  const uint32_t want_status = kStReady | kStDone | kStError | (6u << 8);
+
+  auto check_end = [&](const std::string& label, uint64_t accepted) {
+    const RunTrace& t = bench.trace();
+    const RunEnd end = bench.read_end({});
+    check((end.status & kStRunBits) == want_status, "%s: STATUS 0x%08x, expected 0x%08x", label.c_str(), end.status,
+          want_status);
+    check(end.ra_status == kRaValid && end.verdicts == kAllNotRun, "%s: RA_STATUS 0x%x, RA_VERDICT_LO 0x%08x",
+          label.c_str(), end.ra_status, end.verdicts);
+    check((end.irq & (kIrqDone | kIrqError)) == (kIrqDone | kIrqError), "%s: IRQ_STATUS 0x%x", label.c_str(), end.irq);
+    check(end.inst_fail == 0, "%s: INST_FAIL 0x%x", label.c_str(), end.inst_fail);
+    const uint64_t done = t.done_rises.empty() ? 0 : t.done_rises[0];
+    check(done > accepted && end.run_cycles == done - accepted, "%s: RUN_CYCLES %u, done at START + %lld",
+          label.c_str(), end.run_cycles, static_cast<long long>(done - accepted));
+    size_t accesses = 0;
+    for (const std::vector<uint64_t>& cycles : t.accesses) accesses += cycles.size();
+    check(accesses == 0 && t.test_mode == 0, "%s: %zu memory accesses, o_test_mode 0x%x", label.c_str(), accesses,
+          t.test_mode);
+    return done - accepted;
+  };
+
+  arm(h, case_bound(100000));
+  write_ok(h, Master::kApb, kIrqStatus, 0xF);
+  const uint64_t first = bench.start_apb("INST_SEL 0");
+  check(bench.wait_end(), "INST_SEL 0: run did not end");
+  h.clock(20);
+  const uint64_t run_cycles = check_end("INST_SEL 0", first);
+  note("INST_SEL 0: done %llu cycles after START", static_cast<unsigned long long>(run_cycles));
+
+  // TAP START, APB ABORT
+  std::string trail;
+  for (int64_t offset = static_cast<int64_t>(bench.R) - 2; offset <= static_cast<int64_t>(run_cycles) + 2; ++offset) {
+    arm(h, case_bound(100000));
+    const std::string label = "INST_SEL 0, APB ABORT aimed at START + " + std::to_string(offset);
+    write_ok(h, Master::kApb, kIrqStatus, 0xF);
+    bench.tap_park(kCtrl, kStart);
+    h.clock(20);
+    bench.trace().clear(h.num_inst());
+    const uint64_t aim = h.cycle() + 200;
+    check(bench.tap_fire(aim), "%s: TAP START not placed", label.c_str());
+    const size_t index = bench.apb_at(aim + static_cast<uint64_t>(offset), apb_transfer(true, kCtrl, kAbort));
+    check(index != SIZE_MAX, "%s: ABORT not placed", label.c_str());
+    if (index == SIZE_MAX) continue;
+    const ApbBfm::Transfer abort = bench.apb_result(index);
+    const RegResult start = bench.tap_response();
+    check(start.ok() && apb_ok(abort), "%s: TAP START %s, APB ABORT %s", label.c_str(), response_text(start).c_str(),
+          abort.slverr ? "PSLVERR" : "ok");
+    check(bench.wait_end(), "%s: run did not end", label.c_str());
+    h.clock(20);
+    const RunTrace& t = bench.trace();
+    const uint64_t accepted = t.busy_rises.empty() ? 0 : t.busy_rises[0];
+    check(accepted == aim, "%s: TAP START accepted at %lld, aimed at %llu", label.c_str(),
+          static_cast<long long>(accepted), static_cast<unsigned long long>(aim));
+    const int64_t landed = static_cast<int64_t>(bench.apb_accepted_at(abort)) - static_cast<int64_t>(accepted);
+    check(check_end(label, accepted) == run_cycles, "%s: another RUN_CYCLES than the first run", label.c_str());
+    trail += std::to_string(landed) + " ";
+  }
+  note("APB ABORT accepted at START + %s", trail.c_str());
+
+  // Repair and retest
+  arm(h, case_bound(100000));
+  const uint32_t chain = read_ok(h, Master::kApb, kChainStatus);
+  const auto repair = h.dut().o_mem_repair;
+  write_ok(h, Master::kApb, kMode, kMarchCm | (1u << 16));
+  write_ok(h, Master::kApb, kIrqStatus, 0xF);
+  const uint64_t retest = bench.start_apb("INST_SEL 0 with MODE.retest");
+  check(bench.wait_end(), "INST_SEL 0 with MODE.retest: run did not end");
+  h.clock(40);
+  check_end("INST_SEL 0 with MODE.retest", retest);
+  check(read_ok(h, Master::kApb, kChainStatus) == chain, "INST_SEL 0 with MODE.retest: CHAIN_STATUS changed");
+  check(wide_equal(h.dut().o_mem_repair, repair), "INST_SEL 0 with MODE.retest: o_mem_repair changed");
+
+  // ROM run with ROM_SEL = 0
+  arm(h, case_bound(100000));
+  RomBench rom(bench);
+  rom.prepare(true);
+  bench.start_apb("ROM run");
+  check(bench.wait_end(), "ROM run did not end");
+  const uint32_t signature = read_ok(h, Master::kApb, kRomSig);
+  check(signature == rom.signature(), "ROM run: ROM_SIG[0] 0x%08x, model 0x%08x", signature, rom.signature());
+  write_ok(h, Master::kApb, kRomSel, 0);
+  rom.prepare(true);
+  bench.start_apb("ROM_SEL 0");
+  check(bench.wait_end(), "ROM_SEL 0: run did not end");
+  h.clock(20);
+  const uint32_t status = read_ok(h, Master::kApb, kStatus);
+  check((status & kStRunBits) == want_status, "ROM_SEL 0: STATUS 0x%08x, expected 0x%08x", status, want_status);
+  check(read_ok(h, Master::kApb, kRomStatus) == 0, "ROM_SEL 0: ROM_STATUS not 0");
+  check(read_ok(h, Master::kApb, kRomSig) == signature, "ROM_SEL 0: ROM_SIG[0] changed");
+  check(bench.trace().rom_reads.empty() && bench.trace().rom_mode_rises.empty(),
+        "ROM_SEL 0: %zu ROM reads, o_rom_test_mode rose %zu times", bench.trace().rom_reads.size(),
+        bench.trace().rom_mode_rises.size());
+}
+
 }  // namespace
 
 // SUITE
@@ -911,6 +1858,14 @@ int main(int argc, char** argv) {
       {"abort_after_start_counts", test_abort_after_start_counts},
       {"tck_still_core_reset", test_tck_still_core_reset},
       {"trst_tck_still_shift_dr", test_trst_tck_still_shift_dr},
+      {"abort_group_change_apb", test_abort_group_change_apb},
+      {"abort_group_change_tap", test_abort_group_change_tap},
+      {"abort_run_end", test_abort_run_end},
+      {"tap_start_around_done", test_tap_start_around_done},
+      {"apb_start_around_done", test_apb_start_around_done},
+      {"rom_done", test_rom_done},
+      {"rom_abort_end", test_rom_abort_end},
+      {"no_instance", test_no_instance},
   };
   CaseHooks hooks;
   hooks.before = [] { harness_assertions = 0; };

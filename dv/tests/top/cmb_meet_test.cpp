@@ -1592,6 +1592,62 @@ void test_capture_meets_analysis() {
   }
 }
 
+// ABORT AROUND THE SEAL
+
+// The write-then-read run of instance 3 with its stuck cell, ABORT aimed at each edge
+// from six before the first STATUS read with busy 0 to one after it. That read is
+// performed in the done cycle e + 2, where e is the cycle in which the group drains.
+// An ABORT aimed at the same edge is performed in that cycle too and accepted one
+// cycle later, so the ABORT of three edges earlier is accepted in e. One accepted
+// before e leaves the analysis unsealed, so its verdict reads "not run". One
+// accepted from e on lets it seal, and the run still ends aborted with
+// RA_STATUS.valid at 0 and the verdict readable. An ABORT performed in the done
+// cycle has no effect.
+void test_abort_meets_seal() {
+  constexpr int kInst = 3;
+  auto h = make_harness(3116, case_bound(0));
+  RunSweep run(*h, 0);
+  const Analysis a = analyze(*h, run.config, kInst, RepairWord{});
+  const uint32_t want_verdict = static_cast<uint32_t>(a.verdict);
+  check(a.verdict == RaVerdict::kRepairable || a.verdict == RaVerdict::kUnrepairable, "model verdict %s",
+        ra_verdict_name(a.verdict));
+  const uint64_t search = ra_shape_of(h->shape(kInst)).search_bound();
+
+  // Edge of the done cycle, the first at which STATUS reads busy 0
+  uint64_t end_k = 0;
+  for (uint64_t k = run.done_at - 8; k <= run.done_at + 6 && end_k == 0; ++k) {
+    if (!(run.probe(k, apb_transfer(false, kStatus)).rdata & kStBusy)) end_k = k;
+  }
+  check(end_k != 0, "STATUS did not read busy 0 within 6 edges of o_done");
+  if (end_k == 0) return;
+  const uint64_t first_sealing = end_k - 3;  // ABORT accepted in e
+
+  // u unsealed, s sealed and aborted, n no effect, x anything else
+  std::string trail;
+  for (uint64_t k = end_k - 6; k <= end_k + 1; ++k) {
+    const unsigned long long at = k;
+    const ApbBfm::Transfer abort = run.probe(k, apb_transfer(true, kCtrl, kAbort));
+    h->clock(search + 16);
+    const uint32_t status = read_ok(*h, Master::kApb, kStatus);
+    const uint32_t ra_status = read_ok(*h, Master::kApb, kRaStatus);
+    const uint32_t verdict = verdict_of(read_ok(*h, Master::kApb, kRaVerdictLo), kInst);
+    const uint32_t ending = status & (kStDone | kStAborted | kStError | kStBusy);
+    char seen = 'x';
+    if (ending == (kStDone | kStAborted) && ra_status == 0 && verdict == kNotRun) seen = 'u';
+    if (ending == (kStDone | kStAborted) && ra_status == 0 && verdict == want_verdict) seen = 's';
+    if (ending == kStDone && (ra_status & kRaValid) && verdict == want_verdict) seen = 'n';
+    trail += seen;
+    const char expected = k < first_sealing ? 'u' : (k < end_k ? 's' : 'n');
+    check(!abort.slverr && seen == expected,
+          "ABORT at %llu, accepted in e %+lld: STATUS 0x%08x RA_STATUS 0x%x verdict %u, expected %s", at,
+          diff(k, first_sealing), status, ra_status, verdict,
+          expected == 'u' ? "aborted and not run" : (expected == 's' ? "aborted and the verdict" : "no effect"));
+  }
+  note("ABORT from %llu to %llu, done read from %llu (u unsealed, s sealed and aborted, n no effect): %s",
+       static_cast<unsigned long long>(end_k - 6), static_cast<unsigned long long>(end_k + 1),
+       static_cast<unsigned long long>(end_k), trail.c_str());
+}
+
 // START AND FUSE COMMANDS WHILE A HAND-OVER STEP OUTLASTS DONE
 
 // A repair-and-retest run of instance 6 with two stuck cells, aborted at each edge of
@@ -1819,6 +1875,7 @@ int main(int argc, char** argv) {
       {"chain_meets_shift", test_chain_meets_shift},
       {"start_meets_fuse_end", test_start_meets_fuse_end},
       {"capture_meets_analysis", test_capture_meets_analysis},
+      {"abort_meets_seal", test_abort_meets_seal},
       {"retest_step_after_done", test_retest_step_after_done},
       {"writes_while_busy", test_writes_while_busy},
   };

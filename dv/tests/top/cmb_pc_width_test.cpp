@@ -740,7 +740,7 @@ void test_high_rom() {
     deepest = std::max(deepest, h->rom_shape(r).depth);
     write_ok(*h, kRomExp + r, rom_signature(*h, r, poly));
   }
-  const uint32_t cycles = deepest + h->fabric_lat() + 14;
+  const uint32_t cycles = deepest + h->fabric_lat() + 15;
   arm(*h, case_bound(3 * uint64_t(cycles)));
 
   std::vector<uint32_t> clean;

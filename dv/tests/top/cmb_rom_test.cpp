@@ -262,9 +262,9 @@ uint32_t deepest(const Harness& h, uint32_t rom_sel) {
 
 // RUN_CYCLES counts from the cycle START is accepted (o_busy rises, S) to the cycle
 // done rises (D). The sweep reads address a in S + FABRIC_LAT + 4 + a and ends
-// 11 cycles after its last read, so D - S = deepest depth + FABRIC_LAT + 14.
+// 12 cycles after its last read, so D - S = deepest depth + FABRIC_LAT + 15.
 uint32_t expected_run_cycles(const Harness& h, uint32_t rom_sel) {
-  return deepest(h, rom_sel) + static_cast<uint32_t>(h.fabric_lat()) + 14;
+  return deepest(h, rom_sel) + static_cast<uint32_t>(h.fabric_lat()) + 15;
 }
 
 // Results of a run that ended normally. `faulty` selects the ROM model contents

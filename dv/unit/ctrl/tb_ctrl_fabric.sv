@@ -16,6 +16,7 @@ module tb_ctrl_fabric;
 
   slot_t         slot_in = SLOT_IDLE;
   logic  [N-1:0] mask_in = '0;
+  logic          run_in = 1'b1;
   logic  [N-1:0] fail_in = '0;
   logic  [N-1:0] hold_in = '0;
   logic          capture_in = 1'b0;
@@ -25,13 +26,14 @@ module tb_ctrl_fabric;
   logic          hold;
 
   cmb_fabric u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_slot     (slot_in),
-      .i_grp_mask (mask_in),
-      .o_slot     (slot_out),
-      .o_member   (member_out),
-      .i_fail_flag(fail_in),
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_slot        (slot_in),
+      .i_grp_mask    (mask_in),
+      .i_run_active  (run_in),
+      .o_slot        (slot_out),
+      .o_member      (member_out),
+      .i_fail_flag   (fail_in),
       .i_hold_req    (hold_in),
       .i_capture_hold(capture_in),
       .o_fail_vec    (fail_vec),
@@ -104,11 +106,12 @@ module tb_ctrl_fabric;
     end
     slot_in = random_slot();
     if (next_word() % 100 < mask_change_rate) mask_in = N'({next_word(), next_word()});
+    if (next_word() % 100 < mask_change_rate) run_in = (next_word() % 4 != 0);
     fail_in = N'({next_word(), next_word()});
     hold_in = (next_word() % 4 == 0) ? N'(1) << (next_word() % N) : '0;
     capture_in = (next_word() % 8 == 0);
     slot_hist.push_back(slot_in);
-    mask_hist.push_back(mask_in);
+    mask_hist.push_back(mask_in & {N{run_in}});
     fail_hist.push_back(fail_in);
     hold_hist.push_back(hold_in);
     capture_hist.push_back(capture_in);
@@ -131,6 +134,24 @@ module tb_ctrl_fabric;
 
     begin_case("member bit stays aligned to a group change");
     for (int c = 0; c < CYCLES; c++) step(1'b1, 5);
+    end_case();
+
+    begin_case("members only while the run flag is high");
+    run_in = 1'b0;
+    mask_in = '1;
+    repeat (LAT + 1) @(negedge clk);
+    #1;
+    check(member_out == '0, "member bit without the run flag");
+    run_in = 1'b1;
+    repeat (LAT) @(negedge clk);
+    #1;
+    check(member_out == '1, "member bit missing with the run flag");
+    slot_hist.delete();
+    mask_hist.delete();
+    fail_hist.delete();
+    hold_hist.delete();
+    capture_hist.delete();
+    for (int c = 0; c < ((LAT > RET) ? LAT : RET); c++) step(1'b0, 100);
     end_case();
 
     begin_case("first outputs after reset");

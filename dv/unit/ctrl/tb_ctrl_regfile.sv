@@ -44,6 +44,7 @@ module tb_ctrl_regfile;
   logic                         a_err;
 
   logic                         start;
+  logic                         mem_start;
   logic                         abort;
   logic                         resume;
   mode_reg_t                    mode;
@@ -85,6 +86,7 @@ module tb_ctrl_regfile;
       .o_apb_rdata    (a_rdata),
       .o_apb_err      (a_err),
       .o_start        (start),
+      .o_mem_start    (mem_start),
       .o_abort        (abort),
       .o_resume       (resume),
       .o_mode         (mode),
@@ -192,6 +194,7 @@ module tb_ctrl_regfile;
       .o_apb_rdata    (p_rdata),
       .o_apb_err      (p_err),
       .o_start        (),
+      .o_mem_start    (),
       .o_abort        (),
       .o_resume       (),
       .o_mode         (),
@@ -500,11 +503,14 @@ module tb_ctrl_regfile;
 
   // Sequencer stand-in, done after a fixed number of cycles
   int start_seen = 0;
+  int mem_start_seen = 0;
   int abort_seen = 0;
   int resume_seen = 0;
 
   always @(posedge clk) begin
     if (start) start_seen++;
+    if (mem_start) mem_start_seen++;
+    if (mem_start != (start && mode.src != SRC_ROM_TEST)) mem_start_seen += 100;
     if (abort) abort_seen++;
     if (resume) resume_seen++;
   end
@@ -811,12 +817,14 @@ module tb_ctrl_regfile;
     expect_write(REG_BYTE_MASK, 32'h3_0005, 1'b0, "BYTE_MASK");
     expect_write(REG_IRQ_EN, 32'h3, 1'b0, "IRQ_EN");
     start_seen = 0;
+    mem_start_seen = 0;
     wr(REG_CTRL, 32'h1, err);
     grant_cycle = last_served;
     check(!err, "START accepted while idle");
     @(negedge clk);
     seq_busy = 1'b1;
     check(start_seen == 1, "one start pulse");
+    check(mem_start_seen == 1, "one memory-run start pulse with the start pulse");
     expect_read(REG_STATUS, 32'h3, "STATUS busy");
     expect_write(REG_MODE, 32'h2, 1'b1, "MODE");
     expect_write(REG_INST_SEL, 32'h1, 1'b1, "INST_SEL");
@@ -900,6 +908,21 @@ module tb_ctrl_regfile;
     finish_run(ERR_NONE, 1'b1);
     expect_read(REG_STATUS, 32'h25, "done and aborted");
     end_case();
+
+    if (cmb_cfg_pkg::HAS_ROM) begin
+      begin_case("ROM run START gives no memory-run start");
+      expect_write(REG_MODE, 32'h3, 1'b0, "MODE ROM test");
+      start_seen = 0;
+      mem_start_seen = 0;
+      expect_write(REG_CTRL, 32'h1, 1'b0, "START of a ROM run");
+      seq_busy = 1'b1;
+      @(negedge clk);
+      check(start_seen == 1 && mem_start_seen == 0, $sformatf(
+            "%0d start and %0d memory-run start pulses", start_seen, mem_start_seen));
+      finish_run(ERR_NONE, 1'b0);
+      expect_write(REG_MODE, 32'h0, 1'b0, "MODE back to the loaded program");
+      end_case();
+    end
 
     begin_case("APB read, write, strobe and unmapped errors");
     apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);

@@ -154,17 +154,13 @@ return trees, the pipelined register access and TRST without TCK, with the port 
 time, and every one of them routed with no DRC violation and no negative slack at either corner
 (`scripts/pnr_report.py` passed them all). They are kept as the last figures of those units,
 not as figures of the current sources. The current `syn/constraints.sdc` budgets every port by
-the side that has its logic (see `syn/timing.rst`). The sequencer's logic did not change, and it
-was routed from the current sources and port budgets (row "current") with no DRC violation and
-no negative slack. Its least margin, +45.1 ps at the slow corner, is from its state register to
-`o_busy`, which only an assertion of the register file reads, so the port tables leave it the
-budget of a port registered on the other side. A layout under an earlier draft of the port
-tables, which classed `i_capture_idle` as split, failed by -421.3 ps on the combinational path
-from `i_capture_idle` to `o_grp_next`.
+the side that has its logic (see `syn/timing.rst`). The sequencer row is from the sources
+before its run control outputs (group end, next group, done, run flags) left flops; those
+outputs were then budgeted as logic on both sides.
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | current | 19,640 | 2,900.8 | 41.6 % | +45.1 / +46.0 | +210.6 / +38.7 | 0 | 18,514, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_sequencer | before registered run control | 19,640 | 2,900.8 | 41.6 % | +45.1 / +46.0 | +210.6 / +38.7 | 0 | 18,514, none unrouted | `make pnr-cmb_sequencer` |
 | cmb_scheduler | before hardening | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
 | cmb_collector | before hardening | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
 | cmb_regfile | before hardening | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
@@ -191,14 +187,14 @@ names the target that measured each figure.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| March C- on instance 0 alone (4,096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,978 | `make test` (test-top) |
-| March C- on instances 0 to 3 in one group (4,096, 2,048, 1,024 and 512 words) | deepest alone + 64 = 41,042 | 40,978 | `make test` (test-top) |
-| March C- with fails logged, alone and in the group | 41,024 and 41,046 | 40,982 and 40,980 | `make test` (test-diag) |
-| March C- in count mode on the 4,096-word instance returning garbage on every read (20,480 failing reads) | at most 10N + 64 = 41,024 | 40,980 | `make test` (test-harden) |
-| March C- on 4,096 words, sequencer alone, default and max builds | at most 41,024 | 40,977 and 40,978 | `make test` (unit-seq) |
-| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,379 | `make test` (test-max-big) |
-| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,019 | `make test` (test-max-all) |
-| March C- on the eight fakeram models of the layout top (deepest 2,048 words) | at most 10N + 64 = 20,544 | 20,498 | `make test` (test-pnr) |
+| March C- on instance 0 alone (4,096 words), RUN_CYCLES | at most 10N + 64 = 41,024 | 40,979 | `make test` (test-top) |
+| March C- on instances 0 to 3 in one group (4,096, 2,048, 1,024 and 512 words) | deepest alone + 64 = 41,043 | 40,979 | `make test` (test-top) |
+| March C- with fails logged, alone and in the group | 41,024 and 41,047 | 40,983 and 40,981 | `make test` (test-diag) |
+| March C- in count mode on the 4,096-word instance returning garbage on every read (20,480 failing reads) | at most 10N + 64 = 41,024 | 40,981 | `make test` (test-harden) |
+| March C- on 4,096 words, sequencer alone, default and max builds | at most 41,024 | 40,978 and 40,979 | `make test` (unit-seq) |
+| March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,380 | `make test` (test-max-big) |
+| March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,020 | `make test` (test-max-all) |
+| March C- on the eight fakeram models of the layout top (deepest 2,048 words) | at most 10N + 64 = 20,544 | 20,499 | `make test` (test-pnr) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (4,992 detected, the 8 misses printed) | `make test` (test-campaign-model) |
 | RTL against the reference model on the same 5,000 faults in 157 runs, plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
 | replay equivalence, with stop-and-resume records against the model's fail list and a straight run that logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, test-diag-replay-b, test-diag-max) |
@@ -206,7 +202,7 @@ names the target that measured each figure.
 | redundancy analysis search time after the group ends, 4 spare rows and 2 spare columns | the specification's bound of 176 cycles | 176 cycles | `make test` (unit-ra) |
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
-| ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,039 | `make test` (test-rom) |
+| ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved, 12 of 12 benches pass | `make formal` |
 | mutant table, 50 active rows of 61 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (732 of 742), 97.3 % of branch points (841 of 864), 18 of 18 cover points hit | `make coverage` |
