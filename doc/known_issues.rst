@@ -11,13 +11,6 @@ Checks not run yet
 * ``make pnr`` is being run again on the current sources, unit by unit. The
   layout table of the README names the sources of every row, and a row from
   earlier sources says so.
-* ``make synth-default``, ``make synth-pnr``, ``make synth-max``,
-  ``make xcheck`` and ``make gate`` were not run on the sources with the
-  registered run control (group end, next group, done, seal and run flags
-  between units). Their README figures name the sources they were made from.
-  ``make xcheck-rtl`` runs the gate bench on a Yosys elaboration of the RTL,
-  with TCK running and with TCK still from power-up.
-
 Timing
 ======
 
@@ -87,6 +80,10 @@ Mutants
 Limits of the specification
 ===========================
 
+* The ABORT row of "Requests that meet" says that issue stops at once, but
+  not whether the slot that leaves the sequencer in the cycle in which the
+  ABORT is accepted is still issued. The sweeps of test-harden accept either
+  reading, as long as every cycle of one sweep keeps to the same one.
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
   search for the commit constant reads it), and FUSE_STATUS flags the segment

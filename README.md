@@ -144,7 +144,7 @@ new count register, and both proofs pass since.
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-107,039 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+107,435 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
@@ -207,8 +207,8 @@ names the target that measured each figure.
 | mutant table, 50 active rows of 61 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (732 of 742), 97.3 % of branch points (841 of 864), 18 of 18 cover points hit | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
-| default build after synthesis (167,499 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +905.3 ps, hold +36.7 ps | `make synth-default` |
-| max build after synthesis (478,652 cells), the same slacks, sources before the hardening (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +36.7 ps. Chain controller +1,006.8 ps, command tree +1,176.3 ps | `make synth-max` |
-| layout top with its eight macros after synthesis (107,039 cells), the same slacks | 0 or more | setup +1,134.0 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
-| March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 658 | `make xcheck` |
-| March C- on all eight macros of the synthesized layout top in Icarus, started from X, netlist before the hardening (not run again) | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,498, no fail | `make gate` |
+| default build after synthesis (166,694 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +965.5 ps, hold +36.7 ps | `make synth-default` |
+| max build after synthesis (520,916 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +926.3 ps, hold +36.7 ps. Chain controller +1,048.3 ps, command tree +1,141.4 ps | `make synth-max` |
+| layout top with its eight macros after synthesis (107,435 cells), the same slacks | 0 or more | setup +1,180.7 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
+| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail | `make gate` |
