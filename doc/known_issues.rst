@@ -11,6 +11,7 @@ Checks not run yet
 * ``make pnr`` is being run again on the current sources, unit by unit. The
   layout table of the README names the sources of every row, and a row from
   earlier sources says so.
+
 Timing
 ======
 
