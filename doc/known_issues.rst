@@ -5,13 +5,6 @@ Known issues
 Each line gives the item and its reason. Items are removed when the work
 lands and its tests pass.
 
-Checks not run yet
-==================
-
-* ``make pnr`` is being run again on the current sources, unit by unit. The
-  layout table of the README names the sources of every row, and a row from
-  earlier sources says so.
-
 Timing
 ======
 

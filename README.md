@@ -1,9 +1,9 @@
 # Coesfeld-MBIST
 
-Version 1.0, the version field of the ID register (0x434D4210). The release hardening (registered
-return trees from the wrappers, pipelined register access and TRST acting without TCK) is in the
-RTL and passes the tests below. Its layouts are not complete: the units routed again and the
-ones still to be routed are listed in the layout section and in `doc/known_issues.rst`.
+Release 1.0, the version field of the ID register (0x434D4210). The release hardening
+(registered return trees from the wrappers, pipelined register access, registered signals
+between units and TRST acting without TCK) is in the RTL, passes the tests below, and every
+unit of the layout build is laid out from these sources.
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
@@ -149,32 +149,31 @@ lays the block out unit by unit from the same `syn/config.mk` and `syn/constrain
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-The rows marked "before hardening" were laid out from the 1.0 sources before the registered
-return trees, the pipelined register access and TRST without TCK, with the port budgets of that
-time, and every one of them routed with no DRC violation and no negative slack at either corner
-(`scripts/pnr_report.py` passed them all). They are kept as the last figures of those units,
-not as figures of the current sources. The current `syn/constraints.sdc` budgets every port by
-the side that has its logic (see `syn/timing.rst`). The sequencer row is from the sources
-before its run control outputs (group end, next group, done, run flags) left flops; those
-outputs were then budgeted as logic on both sides.
+Every unit was laid out from the current sources and routed with no DRC violation and no
+negative slack at either corner, and `scripts/pnr_report.py` passed each one. The port
+budgets of `syn/constraints.sdc` leave each unit only its own share of the period at every
+port (see `syn/timing.rst`), so the margins are smaller than in layouts under earlier budgets.
+The least one at the slow corner is +48.4 ps, in the sequencer. The collector, fuse controller, chain units, TAP, APB slave and wrappers
+were laid out while the SDC still carried the class of logic on both sides, which none of
+their ports used, so their constraints were the same as today's.
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | before registered run control | 19,640 | 2,900.8 | 41.6 % | +45.1 / +46.0 | +210.6 / +38.7 | 0 | 18,514, none unrouted | `make pnr-cmb_sequencer` |
-| cmb_scheduler | before hardening | 1,371 | 179.0 | 42.3 % | +1,080.1 / +10.7 | +1,345.9 / +52.7 | 0 | 1,228, none unrouted | `make pnr-cmb_scheduler` |
-| cmb_collector | before hardening | 29,989 | 4,184.4 | 42.5 % | +28.0 / +39.4 | +409.7 / +29.0 | 0 | 29,890, none unrouted | `make pnr-cmb_collector` |
-| cmb_regfile | before hardening | 2,626 | 297.5 | 46.7 % | +317.6 / +41.6 | +625.2 / +53.0 | 0 | 2,818, none unrouted | `make pnr-cmb_regfile` |
-| cmb_tap_access | before hardening | 1,265 | 177.0 | 44.0 % | +1,212.0 / +67.9 (TCK +3,727.8 / +66.2) | +1,404.1 / +34.0 (TCK +3,874.8 / +33.6) | 0 | 1,138, none unrouted | `make pnr-cmb_tap_access` |
-| cmb_apb_slave | before hardening | 433 | 47.7 | 58.0 % | +548.1 / +44.4 | +734.5 / +50.8 | 0 | 451, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | before hardening | 2,299 | 382.3 | 48.0 % | +1,103.5 / +13.0 | +1,390.4 / +47.6 | 0 | 2,111, none unrouted | `make pnr-cmb_fabric` |
-| cmb_fuse_ctrl | before hardening | 8,280 | 1,103.5 | 41.7 % | +274.0 / +36.2 | +619.8 / +47.5 | 0 | 7,837, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | before hardening | 890 | 85.1 | 49.9 % | +398.7 / +59.4 | +670.3 / +47.0 | 0 | 994, none unrouted | `make pnr-cmb_repair_ctrl` |
-| cmb_chain_ctrl | before hardening | 1,386 | 174.3 | 44.3 % | +646.2 / +9.0 | +777.8 / +45.5 | 0 | 1,277, none unrouted | `make pnr-cmb_chain_ctrl` |
-| cmb_chain_tree | before hardening | 209 | 28.2 | 51.9 % | +1,321.6 / +50.6 | +1,449.5 / +47.8 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | before hardening | 7,767 | 1,073.3 | 42.8 % | +599.2 / +24.3 | +808.4 / +29.9 | 0 | 7,535, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | before hardening | 6,095 | 856.2 | 42.8 % | +607.6 / +15.4 | +793.5 / +28.6 | 0 | 5,997, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | before hardening | 11,618 | 1,600.0 | 42.4 % | +591.0 / +22.7 | +788.2 / +25.0 | 0 | 11,301, none unrouted | `make pnr-cmb_wrapper_5` |
-| cmb_wrapper_7 | before hardening | 9,306 | 1,277.4 | 42.8 % | +600.5 / +28.4 | +758.9 / +27.4 | 0 | 9,034, none unrouted | `make pnr-cmb_wrapper_7` |
+| cmb_sequencer | current | 19,716 | 2,921.6 | 41.6 % | +48.4 / +32.4 | +238.0 / +43.7 | 0 | 18,585, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_scheduler | current | 1,363 | 178.6 | 42.2 % | +153.2 / +10.2 | +307.6 / +51.7 | 0 | 1,223, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_collector | current | 30,081 | 4,228.5 | 42.6 % | +76.3 / +55.0 | +242.7 / +26.5 | 0 | 28,783, none unrouted | `make pnr-cmb_collector` |
+| cmb_regfile | current | 2,994 | 387.5 | 46.0 % | +143.4 / +4.5 | +300.1 / +44.9 | 0 | 3,023, none unrouted | `make pnr-cmb_regfile` |
+| cmb_tap_access | current | 1,329 | 179.0 | 44.4 % | +189.4 / +74.1 (TCK +3,729.9 / +59.6) | +324.3 / +36.7 (TCK +3,875.8 / +27.5) | 0 | 1,202, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | current | 434 | 46.1 | 59.5 % | +207.4 / +51.1 | +336.8 / +50.1 | 0 | 455, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | current | 2,299 | 382.6 | 48.1 % | +170.9 / +10.7 | +313.2 / +48.8 | 0 | 2,116, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | current | 8,436 | 1,141.1 | 41.8 % | +161.7 / +31.6 | +301.8 / +46.6 | 0 | 7,978, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | current | 1,186 | 147.6 | 50.5 % | +175.6 / +10.6 | +319.8 / +33.4 | 0 | 1,260, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | current | 1,375 | 171.6 | 43.9 % | +151.5 / +15.0 | +306.0 / +46.7 | 0 | 1,263, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | current | 208 | 28.2 | 51.8 % | +209.9 / +51.8 | +338.3 / +45.7 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | current | 8,172 | 1,140.8 | 43.1 % | +99.2 / +21.6 | +267.7 / +28.4 | 0 | 7,925, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | current | 6,372 | 902.4 | 42.6 % | +113.8 / +27.4 | +278.7 / +29.5 | 0 | 6,266, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | current | 11,641 | 1,663.8 | 42.9 % | +78.1 / +29.5 | +256.9 / +27.4 | 0 | 11,313, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | current | 9,326 | 1,319.4 | 42.6 % | +76.3 / +25.7 | +257.1 / +23.8 | 0 | 9,045, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
