@@ -338,10 +338,13 @@ changes, and a run takes a few seconds.
        two ID fails. Earlier netlist as above.
      - 24,516
 
-On the netlist of the current sources (``make synth-pnr``, 107,039 cells)
+On the netlist of the current sources (``make synth-pnr``, 107,435 cells)
 ``make xcheck`` passes 51 checks in each of its two runs, with TCK running and
-with TCK still from power-up, and March C- on instance 3 takes 658 cycles in
-both. ``make gate`` was not run on that netlist.
+with TCK still from power-up. The power-on load ends by cycle 2,667 and March
+C- on instance 3 takes 659 cycles in both. ``make gate`` passes 51 checks, and
+March C- on all eight macros ends without fail in 20,499 cycles, the count of
+test-pnr, in about 8 minutes. ``make gate-verilator`` and the stuck-at run
+were not repeated on this netlist.
 
 The C++ harness does not run the netlist.
 

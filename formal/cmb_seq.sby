@@ -3,7 +3,12 @@ mode prove
 timeout 900
 
 [engines]
+# The anytime schedule of PDR follows wall time, so one run can stall on a
+# loaded machine. Three SAT seeds run side by side and the first proof ends the
+# task.
 abc pdr
+abc pdr -S 1
+abc pdr -S 2
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top cmb_seq_fv cmb_pkg.sv cmb_cfg_pkg.sv cmb_ram_sp.sv cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv cmb_sequencer.sv cmb_seq_fv.sv

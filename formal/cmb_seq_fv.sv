@@ -285,6 +285,12 @@ module cmb_seq_fv
                   && (u_seq.group_steps_r == STEP_W'(group_exec_r))
                   && (u_seq.at_budget_r == (u_seq.group_steps_r == budget_r));
 
+  // The run flags and the done pulse leave flops of their own. The budget proof
+  // is stated on the state register and closes faster that way.
+  logic flags_ok;
+
+  assign flags_ok = (busy == (u_seq.state_r != 3'd0)) && (!done_pulse || !busy);
+
   // Activity seen by the bench
   assign o_events = {
     done_pulse && (err_code == ERR_ILLEGAL_OPCODE),
@@ -332,7 +338,10 @@ module cmb_seq_fv
     || ((err_code == ERR_NO_INSTANCE) == empty_run_r) && (!empty_run_r || !aborted));
 
   a_budget_state_f :
-  assert property (@(posedge i_clk) !rst_n || !busy || budget_ok);
+  assert property (@(posedge i_clk) !rst_n || (u_seq.state_r == 3'd0) || budget_ok);
+
+  a_flags_state_f :
+  assert property (@(posedge i_clk) !rst_n || flags_ok);
 
   a_steps_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !steps_full_r || (steps == '1));
@@ -382,7 +391,10 @@ module cmb_seq_fv
   assert property (@(posedge i_clk) disable iff (!rst_n) 32'(wait_count_r) <= FETCH_GAP);
 
   a_budget_state :
-  assert property (@(posedge i_clk) disable iff (!rst_n) busy |-> budget_ok);
+  assert property (@(posedge i_clk) disable iff (!rst_n) (u_seq.state_r != 3'd0) |-> budget_ok);
+
+  a_flags_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) flags_ok);
 
   a_no_instance :
   assert property (@(posedge i_clk) disable iff (!rst_n)
