@@ -773,7 +773,9 @@ counterexample, an induction that does not close, an error and the 900 s
 time-out all fail the target. With two jobs the whole target takes about
 three minutes on an idle machine. The bridge proof once ran past an earlier
 240 s time-out beside a loaded test stage, so the time-out leaves room for
-that.
+that. PDR gives each property a share of wall time, so under load a single
+run of the seq proof once stalled on the budget property until the time-out.
+That proof now runs three seeds side by side.
 
 .. list-table::
    :header-rows: 1
@@ -799,7 +801,9 @@ that.
        * a run with an empty selection ends with error 6 and ``aborted`` = 0,
          whatever ABORT does
        * ``STEPS`` stays at all ones until the next START
-     - PDR, about 20 s
+       * the busy flag follows the state, and no done pulse comes while busy
+     - PDR with three SAT seeds side by side, the first proof ends the
+       task, about 20 s
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
        lengths 1 and 2, any array content (every word read is free, and an

@@ -133,13 +133,14 @@ changed line reaches.
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
-use. The last run, from a fresh clone with an empty HOME on six cores of this machine (a layout
-used the other two, and synthesis and `make xcheck` ran at low priority on the same six), took
-1,063 seconds and 92.9 CPU minutes (test 69.7, mutants 16.6, formal 4.9, lint and elab 1.6,
-coverage 0.1), and its disk use peaked 3.2 GB above the start. It passed 4,266 checks and failed
-none. The run was not timed on two cores on these sources. The run before it on the same
-sources failed only the eqy proofs of mutants M18 and M23, whose partitions had not followed the
-new count register, and both proofs pass since.
+use. The last run, from a fresh clone with an empty HOME on the eight cores of this machine with
+nothing else running, took 629 seconds and 73.7 CPU minutes (test 54.3, mutants 15.4, formal
+2.7, lint and elab 1.2, coverage 0.1), and its disk use peaked 3.1 GB above the start. It
+passed 4,280 checks and failed none. On two cores (`taskset -c 0,1 .ci/run`, with layouts
+running on the other cores) the same RTL and tests took 2,523 seconds and 75.0 CPU minutes and
+passed 4,280 checks, before the step budget proof took its three PDR seeds. An eight-core run
+before that change failed only that proof, whose single PDR run stalled until its 900-second
+time-out.
 
 ## Layout
 
@@ -204,7 +205,7 @@ names the target that measured each figure.
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved, 12 of 12 benches pass | `make formal` |
 | mutant table, 50 active rows of 61 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (732 of 742), 97.3 % of branch points (841 of 864), 18 of 18 cover points hit | `make coverage` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 98.7 % of line points (735 of 745), 97.5 % of branch points (852 of 874), 18 of 18 cover points hit | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (166,694 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.7 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +965.5 ps, hold +36.7 ps | `make synth-default` |
 | max build after synthesis (520,916 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +926.3 ps, hold +36.7 ps. Chain controller +1,048.3 ps, command tree +1,141.4 ps | `make synth-max` |
