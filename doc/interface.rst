@@ -88,6 +88,11 @@ unmapped, and its outputs are driven as below.
      - ROM wrappers and MISRs
      - Registers 0x0E0 to 0x0FF unmapped. ROM ports pass the functional side
        through. A START with ``MODE.src`` = ROM test is refused.
+   * - ``HAS_TRANSPARENT``
+     - Prediction pass, program rules and turnaround of the sequencer,
+       content register and signatures of the wrappers
+     - Registers 0x200 to 0x3FF unmapped. ``MODE.transparent`` reads 0.
+       ``START_ERR`` reads 0.
    * - ``HAS_APB``
      - APB4 slave
      - APB inputs are ignored. ``o_pready`` is 1, ``o_pslverr`` is 1 and
@@ -131,7 +136,7 @@ the fabric depth in cycles (see `Slot pipeline and latencies`_).
      - 8 ASAP7 fakeram macros (3 x 256x32, 2 x 64x21, 2 x 128x64,
        1 x 2048x39), no spares, column mux 1
      - 1 port, passed through (``BUILD.NUM_ROM`` reads 1)
-     - repair, diagnostics, APB
+     - repair, diagnostics, APB, transparent runs
      - 1
      - Layout. Repair ports are tied off at the layout top.
 
@@ -459,7 +464,8 @@ synchronizer.
      - N
      - ``i_clk``
      - 0
-     - ECC bypass, equal to ``o_test_mode`` on ECC instances, else 0.
+     - ECC bypass, equal to ``o_test_mode`` on ECC instances, else 0. It
+       stays 0 in a transparent run.
    * - ``i_mem_rdata``
      - in
      - N x 144
@@ -552,7 +558,7 @@ given under "Memory port packing". Only the mux and that mask are in series on
 the functional path.
 
 Parameters of ``cmb_top`` are ``HAS_REPAIR``, ``HAS_DIAG``, ``HAS_ROM``,
-``HAS_APB`` and ``IDCODE`` (default 0x0C3B5001).
+``HAS_APB``, ``HAS_TRANSPARENT`` and ``IDCODE`` (default 0x0C3B5001).
 
 Memory port packing
 -------------------
@@ -678,7 +684,8 @@ Register access
 One register file serves both hosts. Access is pipelined across the units
 that own registers: the register file itself, the collector (fail log), the
 repair controller (analysis and chain), the fuse controller, the ROM
-controller and, for ``FAIL_COUNT``, the wrappers. Each owner takes the access
+controller and, for ``FAIL_COUNT`` and the transparent run words, the
+wrappers. Each owner takes the access
 into a register, judges and performs it in the next cycle and answers from a
 register, so every owner sees an access at the same fixed latency.
 
@@ -695,12 +702,12 @@ follows, where R = 3 + 2 x ``FABRIC_LAT`` (5 in builds of up to 8 instances,
      - Served: the arbiter picks the access.
    * - s + 1
      - The request leaves the register file for every owner, and a
-       ``FAIL_COUNT`` read leaves for the wrappers.
+       ``FAIL_COUNT`` or wrapper word access leaves for the wrappers.
    * - s + 2
      - Performed: every owner judges the access against its state in this
        cycle. A read returns the value the register holds in this cycle,
-       with two exceptions. ``FAIL_COUNT`` returns the count of cycle
-       s + 1 + ``FABRIC_LAT``. State that the register file copies from
+       with two exceptions. ``FAIL_COUNT`` and the words of
+       `Register words`_ return the value of cycle s + 1 + ``FABRIC_LAT``. State that the register file copies from
        other units returns its value of cycle s + 1, which covers
        ``STATUS.stopped``, ``STATUS.overweight``, ``STATUS.ra_valid``,
        ``STATUS.fuse_busy``, ``STATUS.repair_valid``, ``PC``, ``STEPS`` and
@@ -945,8 +952,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - RO
      - build
      - [5:0] ``NUM_INST``, [10:8] ``NUM_ROM``, [16] ``HAS_REPAIR``,
-       [17] ``HAS_DIAG``, [18] ``HAS_ROM``, [19] ``HAS_APB``.
-       Default build 0x000F0108.
+       [17] ``HAS_DIAG``, [18] ``HAS_ROM``, [19] ``HAS_APB``,
+       [20] ``HAS_TRANSPARENT``. Default build 0x001F0108.
    * - 0x002
      - ``CTRL``
      - WO
@@ -1043,6 +1050,12 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - 0x3FFFF
      - [17:0] byte j takes part in writes (byte write instances) and in
        compares (all instances)
+   * - 0x014
+     - ``START_ERR``
+     - RO
+     - 0
+     - [3:0] code of the last START refused for its ``MODE`` (see
+       `START and its refusals`_), 0 after an accepted START
    * - 0x020 + i
      - ``FAIL_COUNT[i]``
      - RO
@@ -1190,6 +1203,11 @@ lie past the build's instance or ROM count read 0 and ignore writes.
      - RO
      - 0
      - Word w of log record r, see `Fail log`_
+   * - 0x200 + 16i + w
+     - ``SIG_PRED``, ``SIG_TEST``, ``TSTATE``
+     - see text
+     - see text
+     - Signatures and content-lost bit of instance i, see `Register words`_
 
 All other addresses are unmapped.
 
@@ -1204,10 +1222,11 @@ All other addresses are unmapped.
    * - 1:0
      - ``src``
      - 0 built-in set, 1 one built-in algorithm, 2 microcode store, 3 ROM test
-   * - 3:2
+   * - 4:2
      - ``alg``
      - Built-in algorithm for ``src`` = 1: 0 March C-, 1 March RAW,
-       2 checkerboard, 3 address decoder
+       2 checkerboard, 3 address decoder, 4 transparent March C-,
+       5 to 7 reserved
    * - 11
      - ``stop_en``
      - Stop mode. 0 selects count mode.
@@ -1217,6 +1236,9 @@ All other addresses are unmapped.
    * - 16
      - ``retest``
      - Repair and retest
+   * - 17
+     - ``transparent``
+     - Transparent run, see `Transparent runs`_
 
 ``STATUS`` fields. ``done``, ``fail``, ``error``, ``err_code`` and ``aborted``
 hold their value until the next START is accepted.
@@ -1274,7 +1296,7 @@ Start and end
 A START is accepted only while no run is busy and the fuse controller and
 the repair chain are idle. In the cycle it is accepted, ``done``, ``fail``,
 ``error``, ``err_code`` and ``aborted`` clear, ``busy`` rises,
-``RUN_CYCLES`` restarts at 0 and ``INST_FAIL`` clears. With the repair option
+``RUN_CYCLES`` restarts at 0, ``INST_FAIL`` and ``START_ERR`` clear. With the repair option
 the verdicts return to "not run" and ``RA_STATUS.valid`` clears. ``STEPS``,
 the fail log with ``LOG_COUNT``, ``LOG_TOTAL`` and ``LOG_OVERFLOW``, the LFSR,
 the loop stack and every ``FAIL_COUNT`` register clear within
@@ -1502,6 +1524,11 @@ as up. Elements are linear and column fast unless stated.
      - 21 to 54
      - ⇑(w0), then for i = 0 to 15 ⇑2^i(r0,w1) and ⇓2^i(r1,w0), END
      - 1, then 64 over 2^aw indices
+   * - Transparent March C-
+     - 1 to 6
+     - ⇑(r c, w ~c) ⇑(r ~c, w c) ⇓(r c, w ~c) ⇓(r ~c, w c) ⇕(r c), END,
+       see `Transparent runs`_
+     - 5 in the prediction pass, 9 + 4G in the test pass
 
 The entries in hex:
 
@@ -1707,7 +1734,7 @@ parity pc is ``col_map[col][0]`` when the column mux is even and
 Slot pipeline and latencies
 ===========================
 
-A slot is the command that the sequencer issues each cycle (``slot_t``, 74
+A slot is the command that the sequencer issues each cycle (``slot_t``, 77
 bits). It is internal, but its fields define what a wrapper does and what
 the fail tag reports.
 
@@ -1717,6 +1744,10 @@ the fail tag reports.
    * - Bits
      - Field
      - Meaning
+   * - 76:74
+     - ``tmode``
+     - Pass of a transparent run: 0 none, 1 prediction, 2 test, 3 check,
+       4 close (see `Transparent runs`_)
    * - 73:72
      - ``kind``
      - Operation kind
@@ -1818,10 +1849,11 @@ count read can reach two wrappers in the same cycle.
      - Collector pop, with or without send
      - u + ``FABRIC_LAT``: the head entry is popped
      - u + 2 x ``FABRIC_LAT`` + 1: the entry, if sent, else 0
-   * - Fail count
-     - Count request of the register file
-     - u + ``FABRIC_LAT``: the count of this cycle is taken
-     - u + 2 x ``FABRIC_LAT`` + 1: the addressed count
+   * - Fail count or wrapper word
+     - Word request of the register file
+     - u + ``FABRIC_LAT``: the word of this cycle is taken (a ``TSTATE``
+       clear is performed)
+     - u + 2 x ``FABRIC_LAT`` + 1: the addressed word, 32 bits
    * - Count clear (START accepted)
      - Count request of the register file
      - u + ``FABRIC_LAT``: the count restarts at the fail of this cycle
@@ -2805,6 +2837,343 @@ a write to them is refused while busy, including a write to a ``ROM_EXP``
 entry past the build's ROM count. ``ROM_SEL`` bits at or above ``NUM_ROM``
 read 0 and ignore writes.
 
+Transparent runs
+================
+
+A transparent run tests memories that hold live data and leaves every word
+with the value it held when the run started. It is selected by
+``MODE.transparent`` = 1 and works with every program source except the ROM
+test: the built-in transparent March C- (``MODE.src`` = 1, ``MODE.alg`` = 4)
+or a loaded program that keeps the program rules below. The option
+``HAS_TRANSPARENT`` removes it.
+
+Data
+----
+
+In a transparent run the data of an operation is relative to the content
+c(a) that word a held when the run started. B(a) is the background word of
+the operation at address a, as given in `Backgrounds`_ with ``pol`` = 0,
+within the instance width. The mask of an operation is m = 0 for ``pol`` = 0
+and m = ~B(a) (inverted within the width) for ``pol`` = 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``pol``
+     - Value written or read back
+     - Solid background
+   * - 0
+     - c(a)
+     - c(a)
+   * - 1
+     - c(a) XOR ~B(a)
+     - ~c(a)
+
+Each wrapper holds a content register K. Every read, compare or ignored,
+loads K with the read data XOR the read's own mask. Every write stores K XOR
+the write's own mask. The program rules make every read's polarity match the
+memory state, so K holds c(a) whenever a write uses it, and a pair of
+elements that writes ``pol`` 1 and then ``pol`` 0 returns the word to c(a)
+for any background.
+
+Passes
+------
+
+Every group runs the program twice, first the prediction pass and then the
+test pass. Both execute the same instructions with the same loops,
+backgrounds and LFSR words. The memory state s is 0 when a pass starts.
+
+* **Prediction pass.** Only the compare reads (kind 1) of each element are
+  issued, in operation order at each address. Writes, ignored reads, idle
+  operations and PAUSE issue no slot, and an element without a compare read
+  issues no slot at all. Each compare read steps the instance's prediction
+  signature with the read data XOR its mask. The memory is not written.
+* **Test pass.** It starts the way a group starts, with the program counter
+  at the entry point, an empty loop stack, the LFSR at its seed and the step
+  count at 0, and issues the whole program. Each compare read steps the test
+  signature with the raw read data. Before a write whose previous non-idle
+  operation in the element (at the same address) is a read, G idle slots are
+  issued, after any idle operations of the element. No other idle slot is
+  added, so every operation at one address ends before the first operation
+  at the next address, in every wrapper of the group alike.
+* **Check.** After the test pass each member wrapper compares its two
+  signatures, lane by lane. A difference in any lane sets the instance's
+  ``INST_FAIL`` bit and counts one in ``FAIL_COUNT``, and ``STATUS.fail``
+  is set at the end of the run as usual. Reads never set ``INST_FAIL``
+  directly in a transparent run.
+
+A transparent run logs no fail record, counts nothing in the log counters,
+raises no hold and gives the redundancy analysis no input. ``RA_STATUS.valid``
+stays 0 after it and the verdicts read "not run". ``STEPS`` counts the
+instructions of both passes of every group. Groups are formed as for any run,
+and each group runs both passes before the next group starts.
+
+The slot of a transparent run carries its pass in ``tmode`` (see
+`Slot pipeline and latencies`_): 1 in the prediction pass, 2 in the test
+pass, 3 on the idle slot that ends a test pass and asks for the check, and 4
+on the idle slot that ends an aborted test pass without a check. Other runs
+carry 0.
+
+Turnaround
+----------
+
+A write in the test pass uses K, so it must wait for the data of the read
+before it. The read data of a slot issued in cycle t arrives at every
+wrapper in cycle t + ``FABRIC_LAT`` + 6 and is in K from t + ``FABRIC_LAT`` +
+7. The stimulus of a write issued in cycle t' is formed in cycle
+t' + ``FABRIC_LAT`` + 5 - ``read_lat``. The turnaround is therefore
+G = R + 1, where R is the largest read latency of the build's instances, and
+all wrappers of a group see the same slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - R
+     - G
+   * - default
+     - 3
+     - 4
+   * - max
+     - 3
+     - 4
+   * - pnr
+     - 1
+     - 2
+   * - lean
+     - option off
+     -
+
+Signatures
+----------
+
+An instance of width w has ceil(w / 32) lanes (one for 8 bits, five for 144
+bits). Lane k covers data bits 32k + 31 to 32k, bits at or above the width
+taken as 0. Each lane has a prediction signature and a test signature, each
+a 32-bit MISR stepped once per compare read by
+
+``m = ((m << 1) ^ (m[31] ? 0x04C11DB7 : 0)) ^ d``
+
+where d is the lane of the read value ANDed with the byte compare mask
+(``BYTE_MASK`` bit j covers bits 8j + 7 to 8j). The prediction pass uses the
+read data XOR the read's mask, the test pass the raw read data. A word wider
+than 32 bits keeps one MISR per lane because an XOR fold of the lanes
+cancels an error that inverts a whole 64-bit or 128-bit word.
+
+Every signature is set to 0xFFFFFFFF by a core reset and by the clear slot
+of every run (memory runs of any mode, every instance, member or not), so a
+run that is not transparent leaves the seed. Lanes past the instance width
+read 0.
+
+Program rules
+-------------
+
+The sequencer tracks s from the instructions alone and checks these rules
+on every instruction it executes in the prediction pass. The first rule
+broken ends the run with its error code before the test pass begins, so
+nothing has been written and the memory is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Rule
+   * - 7
+     - In an ELEMENT, the first operation in index order whose kind is not
+       idle is a read (kind 1 or 2). An element of idle operations only
+       passes.
+   * - 8
+     - In an ELEMENT, every read (kind 1 or 2) has ``pol`` equal to s, where
+       each write sets s to its ``pol`` in operation order. After the
+       element s keeps the value of its last write.
+   * - 9
+     - s is 0 at every BG_BEGIN, BG_END, REP_BEGIN, REP_END and END.
+
+PAUSE is allowed with either value of s. The rule errors come after the
+causes listed in `Errors`_ (step budget first, stack underflow last), and an
+ELEMENT that breaks rule 7 reports 7. Since the test pass replays exactly the
+instruction stream that the prediction pass finished, with its own step
+count from 0, no error of any code can arise in a test pass.
+
+The built-in set (``MODE.src`` = 0) and the built-in algorithms 0 to 3 begin
+with an element that writes, so a transparent run of them ends with error 7
+before any write.
+
+Built-in transparent March C-
+-----------------------------
+
+``MODE.alg`` = 4 runs ⇑(r c, w ~c) ⇑(r ~c, w c) ⇓(r c, w ~c) ⇓(r ~c, w c)
+⇕(r c). These are ROM entries 1 to 6, March C- without its first element,
+so ``PC`` and the tag program counter show entries 1 to 6. A run that is not
+transparent with ``alg`` = 4 runs the same entries as a normal run.
+``alg`` = 5 to 7 are reserved, and a run with them ends with error 4 at its
+first fetch.
+
+START and its refusals
+----------------------
+
+A START that is refused changes nothing except ``START_ERR``, and its write
+is answered with an error (``o_pslverr`` on APB, ``error`` in the REGACC
+response). The causes are checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``START_ERR``
+   * - A run, the chain or the fuse controller is busy (see
+       `Start and end`_), or ``MODE.src`` = 3 in a build without ROM test
+     - unchanged
+   * - ``MODE.transparent`` with ``MODE.src`` = 3 (ROM run)
+     - 0xC
+   * - ``MODE.transparent`` with ``MODE.stop_en`` (stop mode)
+     - 0xA
+   * - ``MODE.transparent`` with ``MODE.retest`` (repair and retest)
+     - 0xB
+
+An accepted START clears ``START_ERR`` to 0. ``MODE.stop_en`` reads 0
+without diagnostics and ``MODE.retest`` reads 0 without repair, so those
+causes cannot arise there.
+
+ABORT
+-----
+
+* **Before the test pass of a group** (in its prediction pass, between the
+  passes, or while groups change). The ABORT acts as in any run: issue stops
+  at once and the run ends aborted. The group has written nothing, and
+  earlier groups have finished both passes.
+* **In the test pass.** The ABORT is held until s is 0 at an instruction
+  boundary. If no element is being issued and s is 0, it takes effect at
+  once. Otherwise the sequencer goes on executing the program and it takes
+  effect at the end of the first element after which s is 0. While an ABORT
+  is held, a PAUSE ends at once and issues no further idle slot, because a
+  pause restores nothing. Issue then stops, the close slot (``tmode`` 4)
+  goes out, and the run ends with ``aborted`` = 1 and the memory back at its
+  start content. The group's signatures are not compared, so its
+  ``INST_FAIL`` bits stay 0, and later groups are not run.
+* A second ABORT while one is held changes nothing.
+
+Loops need s = 0 at their boundaries, so a held ABORT waits at most for the
+rest of the current element, the program's longest straight run of elements
+that leave s = 1, and one more element. For transparent March C- this is
+two elements: ``done`` rises at most 2 x (2 + G) x L + 64 cycles after the
+ABORT is accepted, L being the largest depth in the group.
+
+Core reset and lost content
+---------------------------
+
+A core reset in the middle of a test pass can leave words inverted or half
+written. Each instance therefore has a content-lost bit (``TSTATE[i]`` bit 0).
+The instances of a group are marked from the cycle in which the first slot
+of the group's test pass reaches them (t + ``FABRIC_LAT``) until the check or
+close slot of that pass reaches them. A core reset (``i_rst_n`` low) while an
+instance is marked sets its content-lost bit. The bit is kept through
+``i_rst_n``, cleared by ``i_por_n`` and cleared by writing 1 to ``TSTATE[i]``
+bit 0. A core reset in the prediction pass, or outside a transparent run,
+leaves it unchanged.
+
+A system that finds the bit set must treat the content of that memory as
+lost: it reinitializes the memory or restores it from another copy before
+using it again, and then clears the bit.
+
+ECC and byte write instances
+----------------------------
+
+* **ECC instances** keep ``o_mem_ecc_bypass`` at 0 for the whole of a
+  transparent run, so reads return corrected data and writes store fresh
+  check bits. The run restores the corrected value of every word (a
+  correctable error present at the start is removed), and compares corrected
+  data, so a fault that flips a single bit of a word is corrected by the
+  memory and is not detected.
+* **Byte write instances** write only the bytes selected in ``BYTE_MASK``, as
+  in every test. The other bytes are never written and keep c. On every
+  instance only the selected bytes enter the two signatures, so a byte left
+  out of ``BYTE_MASK`` is neither compared nor, on a byte write instance,
+  written.
+
+Detection against March C-
+--------------------------
+
+Transparent March C- has the four March elements of March C- and its final
+read, but no initializing write, and it compares by signature. The classes of
+fault that March C- detects and transparent March C- can miss are:
+
+* single-bit faults of an ECC instance, which the memory corrects (see above);
+* faults that need two cells to hold a given pair of values, such as a
+  coupling fault whose victim must hold one value while its aggressor makes
+  one transition. The run makes only the transitions that c allows, so it
+  detects such a fault for some start contents and not for others. Stuck-at
+  and transition faults are detected, because every cell is read in both
+  polarities;
+* a fault whose effects on the prediction and the test signatures cancel,
+  which a 32-bit MISR per lane leaves with a chance of about 2^-32.
+
+Cycle budget
+------------
+
+Inside an element one slot is issued every cycle. In the test pass each read
+followed by a write at the same address adds G idle slots, and no other idle
+slot is added between addresses. Transparent March C- on a 4,096-word
+instance takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES`` with N
+= 4,096 (123,008 with G = 4), and four instances of different depths in one
+group take at most the deepest one's time plus 128 cycles.
+
+Register words
+--------------
+
+Each instance i has 16 words at 0x200 + 16i. They are read through the same
+registered request fan-out and return tree as ``FAIL_COUNT``, so a read
+returns the value of cycle s + 1 + ``FABRIC_LAT`` and a write to ``TSTATE``
+takes effect in that cycle. Words of instances at or above ``NUM_INST`` and
+the unused words of a block read 0 and ignore writes. Without
+``HAS_TRANSPARENT`` the range 0x200 to 0x3FF is unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x200 + 16i + k, k = 0 to 4
+     - ``SIG_PRED[i][k]``
+     - RO
+     - 0xFFFFFFFF, 0 past the width
+     - Prediction signature of lane k
+   * - 0x208 + 16i + k, k = 0 to 4
+     - ``SIG_TEST[i][k]``
+     - RO
+     - 0xFFFFFFFF, 0 past the width
+     - Test signature of lane k
+   * - 0x20F + 16i
+     - ``TSTATE[i]``
+     - RW1C
+     - 0 at ``i_por_n``, kept through ``i_rst_n``
+     - [0] content lost. Write 1 to clear, at any time.
+
+Requests that meet in a transparent run
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ABORT in the prediction pass, between passes or between groups
+     - As ABORT while busy in `Requests that meet`_.
+   * - ABORT in the test pass
+     - Held as above, then ``done`` = 1, ``aborted`` = 1, memory restored.
+   * - ABORT and a rule error in the same cycle
+     - The abort is taken, ``aborted`` = 1 and no error is reported, as for
+       any error.
+   * - Write of 1 to ``TSTATE[i]`` while busy
+     - Performed. The bit can only be set by a core reset, so nothing in the
+       run is affected.
+   * - Signature read while busy
+     - Live value of the cycle given above. The order against the run is
+       free.
+
 Interrupts and status outputs
 =============================
 
@@ -2864,6 +3233,19 @@ Remaining groups are not run. An error does not hang a run.
      - no instance
      - START with ``INST_SEL`` = 0 (or ``ROM_SEL`` = 0 for a ROM run). The
        run ends at once.
+   * - 7
+     - transparent, first operation
+     - An element of a transparent run does not begin with a read
+   * - 8
+     - transparent, read polarity
+     - A read of a transparent run differs in ``pol`` from the memory state
+   * - 9
+     - transparent, state
+     - The memory state is not 0 at a loop boundary or END
+   * - 0xA, 0xB, 0xC
+     - refused START
+     - Only in ``START_ERR``: a transparent START with stop mode, repair and
+       retest, or a ROM run
 
 When one instruction meets several causes, the first in this order is
 reported: step budget, program counter range, illegal opcode, stack overflow,
@@ -2884,7 +3266,9 @@ Resets in mid-operation
 * **Core reset during a run**, including a retention pause or a stop. The run
   ends at once without ``done``, the selected instances return to
   functional mode, and registers return to reset values. Memory contents are
-  unknown to the test. Applied repair is kept.
+  unknown to the test. Applied repair is kept. In the test pass of a
+  transparent run the content-lost bits are set as given in
+  `Core reset and lost content`_.
 * **Core reset during fuse programming.** The pulse in progress ends at once.
   The segment has no commit word, so the next load skips it. A header left
   partial needs RECOVER before the next PROGRAM. A commit word left partial

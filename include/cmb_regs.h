@@ -24,8 +24,20 @@
 #define CMB_REG_STEPS             0x011u
 #define CMB_REG_OVERWEIGHT        0x012u
 #define CMB_REG_BYTE_MASK         0x013u
+#define CMB_REG_START_ERR         0x014u
 #define CMB_REG_FAIL_COUNT_BASE   0x020u
 #define CMB_REG_FAIL_COUNT(i)     (CMB_REG_FAIL_COUNT_BASE + (uint32_t)(i))
+
+/* Transparent run words, transparent option: 16 words per instance */
+#define CMB_REG_TRANS_BASE        0x200u
+#define CMB_TRANS_WORDS           16u
+#define CMB_TSIG_LANES            5u
+#define CMB_REG_SIG_PRED(i, k)    (CMB_REG_TRANS_BASE + CMB_TRANS_WORDS * (uint32_t)(i) + (uint32_t)(k))
+#define CMB_REG_SIG_TEST(i, k)    (CMB_REG_TRANS_BASE + CMB_TRANS_WORDS * (uint32_t)(i) + 8u + (uint32_t)(k))
+#define CMB_REG_TSTATE(i)         (CMB_REG_TRANS_BASE + CMB_TRANS_WORDS * (uint32_t)(i) + 15u)
+#define CMB_TSTATE_CONTENT_LOST   (1u << 0)
+#define CMB_TSIG_SEED             0xFFFFFFFFu
+#define CMB_TSIG_POLY             0x04C11DB7u
 
 /* Fail log, diagnostics option */
 #define CMB_REG_LOG_BASE          0x040u
@@ -96,6 +108,7 @@
 #define CMB_STEPS_BYTE            0x044u
 #define CMB_OVERWEIGHT_BYTE       0x048u
 #define CMB_BYTE_MASK_BYTE        0x04Cu
+#define CMB_START_ERR_BYTE        0x050u
 #define CMB_FAIL_COUNT_BYTE(i)    CMB_BYTE_ADDR(CMB_REG_FAIL_COUNT(i))
 #define CMB_LOG_COUNT_BYTE        0x100u
 #define CMB_LOG_OVERFLOW_BYTE     0x104u
@@ -148,6 +161,7 @@
 #define CMB_BUILD_HAS_DIAG        (1u << 17)
 #define CMB_BUILD_HAS_ROM         (1u << 18)
 #define CMB_BUILD_HAS_APB         (1u << 19)
+#define CMB_BUILD_HAS_TRANSPARENT (1u << 20)
 
 /* CTRL, write one bit at a time */
 #define CMB_CTRL_START            (1u << 0)
@@ -158,11 +172,12 @@
 #define CMB_MODE_SRC_SHIFT        0u
 #define CMB_MODE_SRC_MASK         (0x3u << CMB_MODE_SRC_SHIFT)
 #define CMB_MODE_ALG_SHIFT        2u
-#define CMB_MODE_ALG_MASK         (0x3u << CMB_MODE_ALG_SHIFT)
+#define CMB_MODE_ALG_MASK         (0x7u << CMB_MODE_ALG_SHIFT)
 #define CMB_MODE_STOP_EN          (1u << 11)
 #define CMB_MODE_STOP_N_SHIFT     12u
 #define CMB_MODE_STOP_N_MASK      (0xFu << CMB_MODE_STOP_N_SHIFT)
 #define CMB_MODE_RETEST           (1u << 16)
+#define CMB_MODE_TRANSPARENT      (1u << 17)
 #define CMB_MODE(src, alg)        ((((uint32_t)(src) << CMB_MODE_SRC_SHIFT) & CMB_MODE_SRC_MASK) | \
                                    (((uint32_t)(alg) << CMB_MODE_ALG_SHIFT) & CMB_MODE_ALG_MASK))
 #define CMB_MODE_STOP_AFTER(n)    (CMB_MODE_STOP_EN | ((((uint32_t)(n) - 1u) << CMB_MODE_STOP_N_SHIFT) & CMB_MODE_STOP_N_MASK))
@@ -176,6 +191,7 @@
 #define CMB_ALG_MARCH_RAW         1u
 #define CMB_ALG_CHECKER           2u
 #define CMB_ALG_ADDR_DEC          3u
+#define CMB_ALG_TRANS_MARCH_CM    4u
 
 /* STATUS */
 #define CMB_STATUS_CORE_READY     (1u << 0)
@@ -201,6 +217,12 @@
 #define CMB_ERR_PC_RANGE          4u
 #define CMB_ERR_STEP_BUDGET       5u
 #define CMB_ERR_NO_INSTANCE       6u
+#define CMB_ERR_T_FIRST_OP        7u  /* transparent: element does not begin with a read */
+#define CMB_ERR_T_READ_POL        8u  /* transparent: read polarity differs from the state */
+#define CMB_ERR_T_STATE           9u  /* transparent: state not 0 at a loop boundary or END */
+#define CMB_ERR_T_STOP            0xAu /* START_ERR: transparent with stop mode */
+#define CMB_ERR_T_RETEST          0xBu /* START_ERR: transparent with repair and retest */
+#define CMB_ERR_T_ROM             0xCu /* START_ERR: transparent with a ROM run */
 
 /* IRQ_EN and IRQ_STATUS */
 #define CMB_IRQ_DONE              (1u << 0)

@@ -130,7 +130,13 @@ package cmb_pkg;
     ERR_STACK_UNDERFLOW = 4'h3,
     ERR_PC_RANGE        = 4'h4,
     ERR_STEP_BUDGET     = 4'h5,
-    ERR_NO_INSTANCE     = 4'h6
+    ERR_NO_INSTANCE     = 4'h6,
+    ERR_T_FIRST_OP      = 4'h7,  // transparent: element does not begin with a read
+    ERR_T_READ_POL      = 4'h8,  // transparent: read polarity differs from the state
+    ERR_T_STATE         = 4'h9,  // transparent: state not 0 at a loop boundary or END
+    ERR_T_STOP          = 4'hA,  // START refused: transparent with stop mode
+    ERR_T_RETEST        = 4'hB,  // START refused: transparent with repair and retest
+    ERR_T_ROM           = 4'hC   // START refused: transparent with a ROM run
   } err_code_e;
 
   // PROGRAM SOURCE
@@ -141,12 +147,22 @@ package cmb_pkg;
     SRC_ROM_TEST    = 2'd3
   } prog_src_e;
 
-  typedef enum logic [1:0] {
-    ALG_MARCH_CM  = 2'd0,
-    ALG_MARCH_RAW = 2'd1,
-    ALG_CHECKER   = 2'd2,
-    ALG_ADDR_DEC  = 2'd3
+  typedef enum logic [2:0] {
+    ALG_MARCH_CM       = 3'd0,
+    ALG_MARCH_RAW      = 3'd1,
+    ALG_CHECKER        = 3'd2,
+    ALG_ADDR_DEC       = 3'd3,
+    ALG_TRANS_MARCH_CM = 3'd4   // 5 to 7 reserved
   } builtin_alg_e;
+
+  // TRANSPARENT RUN PASS OF A SLOT
+  typedef enum logic [2:0] {
+    TM_OFF     = 3'd0,  // not a transparent run
+    TM_PREDICT = 3'd1,  // prediction pass
+    TM_TEST    = 3'd2,  // test pass
+    TM_CHECK   = 3'd3,  // end of a test pass, compare the signatures (kind idle)
+    TM_CLOSE   = 3'd4   // end of an aborted test pass, no compare (kind idle)
+  } tmode_e;
 
   // SLOT COMMAND
   typedef struct packed {
@@ -162,6 +178,7 @@ package cmb_pkg;
   } tag_t;
 
   typedef struct packed {
+    tmode_e     tmode;
     op_kind_e   kind;
     logic       pol;
     logic       first;    // first slot of an element, counters load
@@ -176,6 +193,7 @@ package cmb_pkg;
   } slot_t;
 
   localparam slot_t SLOT_IDLE = '{
+      tmode: TM_OFF,
       kind: OP_IDLE,
       mode: AM_LINEAR,
       bg: '{pattern: PAT_SOLID, walk: '0, lfsr: '0},
@@ -329,12 +347,14 @@ package cmb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_STEPS = 10'h011;
   localparam logic [REG_ADDR_W-1:0] REG_OVERWEIGHT = 10'h012;
   localparam logic [REG_ADDR_W-1:0] REG_BYTE_MASK = 10'h013;
+  localparam logic [REG_ADDR_W-1:0] REG_START_ERR = 10'h014;
   localparam logic [REG_ADDR_W-1:0] REG_FAIL_COUNT = 10'h020;  // + instance, 32 words
   localparam logic [REG_ADDR_W-1:0] REG_LOG_BASE = 10'h040;  // diagnostics block
   localparam logic [REG_ADDR_W-1:0] REG_RA_BASE = 10'h060;  // repair block
   localparam logic [REG_ADDR_W-1:0] REG_FUSE_BASE = 10'h0C0;  // fuse block
   localparam logic [REG_ADDR_W-1:0] REG_ROM_BASE = 10'h0E0;  // ROM test block
   localparam logic [REG_ADDR_W-1:0] REG_LOG_RECORDS = 10'h100;  // 16 records x 8 words
+  localparam logic [REG_ADDR_W-1:0] REG_TRANS_BASE = 10'h200;  // 16 words per instance
 
   // CTRL bits, write one to act, reads zero
   localparam int unsigned CTRL_START = 0;
@@ -343,12 +363,13 @@ package cmb_pkg;
 
   // MODE fields
   typedef struct packed {
-    logic [14:0]  reserved;   // 31:17
-    logic         retest;     // 16     repair and retest
-    logic [3:0]   stop_n;     // 15:12  stop after stop_n + 1 records
-    logic         stop_en;    // 11
-    logic [6:0]   reserved2;  // 10:4
-    builtin_alg_e alg;        // 3:2
+    logic [13:0]  reserved;     // 31:18
+    logic         transparent;  // 17     transparent run
+    logic         retest;       // 16     repair and retest
+    logic [3:0]   stop_n;       // 15:12  stop after stop_n + 1 records
+    logic         stop_en;      // 11
+    logic [5:0]   reserved2;    // 10:5
+    builtin_alg_e alg;          // 4:2
     prog_src_e    src;        // 1:0
   } mode_reg_t;
 
@@ -480,19 +501,44 @@ package cmb_pkg;
 
   localparam reg_rsp_t REG_RSP_NONE = '0;
 
-  // FAIL COUNT READS
-  // The register file's count request leaves a register, reaches every wrapper
+  // TRANSPARENT RUNS
+  localparam int unsigned TSIG_W = 32;
+  localparam int unsigned TSIG_LANES = (DATA_W_MAX + TSIG_W - 1) / TSIG_W;  // 5
+  localparam logic [TSIG_W-1:0] TSIG_SEED = 32'hFFFF_FFFF;
+  localparam logic [TSIG_W-1:0] TSIG_POLY = 32'h04C1_1DB7;
+
+  // Turnaround G: idle slots between a read and the next write at the same
+  // address in a test pass, the build's largest read latency plus the content
+  // register.
+  function automatic int unsigned trans_gap(input int unsigned read_lat_max);
+    return read_lat_max + 1;
+  endfunction
+
+  // WRAPPER WORD READS
+  // The register file's request leaves a register, reaches every wrapper
   // through a registered fan-out of fabric_levels() registers, each wrapper
-  // answers from a register (its count when it is addressed and valid is set,
-  // else 0), and the answers return up a registered OR tree of fabric_levels()
-  // registers. clear (START accepted) clears the count of every wrapper.
+  // answers from a register (the addressed word when it is addressed and valid
+  // is set, else 0), and the answers return up a registered OR tree of
+  // fabric_levels() registers. clear (START accepted) clears the count of
+  // every wrapper. lost_clear with valid clears the addressed wrapper's
+  // content-lost bit.
+  localparam int unsigned WRAP_WORD_W = 32;
+  localparam int unsigned WRAP_WORD_IDX_W = 4;
+  localparam int unsigned TRANS_WORDS = 16;  // register words per instance
+  localparam logic [WRAP_WORD_IDX_W-1:0] WORD_SIG_PRED = 4'd0;  // + lane, 0 to 4
+  localparam logic [WRAP_WORD_IDX_W-1:0] WORD_SIG_TEST = 4'd8;  // + lane, 8 to 12
+  localparam logic [WRAP_WORD_IDX_W-1:0] WORD_FAIL_COUNT = 4'd14;  // FAIL_COUNT[inst]
+  localparam logic [WRAP_WORD_IDX_W-1:0] WORD_TSTATE = 4'd15;  // [0] content lost
+
   typedef struct packed {
-    logic              valid;  // read of FAIL_COUNT[inst]
-    logic              clear;  // every wrapper clears its count
-    logic [INST_W-1:0] inst;
+    logic                       valid;       // read of word `word` of instance inst
+    logic                       clear;       // every wrapper clears its count
+    logic                       lost_clear;  // with valid, clear content lost
+    logic [INST_W-1:0]          inst;
+    logic [WRAP_WORD_IDX_W-1:0] word;
   } cnt_req_t;
 
-  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt
+  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt, any word
     return 2 * fabric_levels(num_inst) + 1;
   endfunction
 
