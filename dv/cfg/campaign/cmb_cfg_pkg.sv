@@ -8,6 +8,7 @@ package cmb_cfg_pkg;
   localparam bit HAS_DIAG = 1'b1;
   localparam bit HAS_ROM = 1'b1;
   localparam bit HAS_APB = 1'b1;
+  localparam bit HAS_TRANSPARENT = 1'b1;
 
   localparam int unsigned NUM_INST = 32;
   localparam int unsigned NUM_ROM = 1;
