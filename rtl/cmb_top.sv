@@ -6,6 +6,7 @@ module cmb_top
     parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
     parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
     parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
+    parameter bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT,
     parameter logic [31:0] IDCODE = IDCODE_RESET,
     localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST,
     localparam int unsigned NUM_ROM = cmb_cfg_pkg::NUM_ROM
@@ -239,7 +240,7 @@ module cmb_top
   logic        [     NUM_INST-1:0] overweight;
   logic        [     NUM_INST-1:0] fail_vec;
   cnt_req_t                        cnt_req;
-  logic        [   FAIL_CNT_W-1:0] cnt_root;
+  logic        [  WRAP_WORD_W-1:0] cnt_root;
   status_reg_t                     status;
 
   cmb_regfile #(
@@ -396,7 +397,7 @@ module cmb_top
 
   // FAIL COUNT TREES
   cnt_req_t [NUM_INST-1:0]                 wrap_cnt_req;
-  logic     [NUM_INST-1:0][FAIL_CNT_W-1:0] wrap_cnt;
+  logic     [NUM_INST-1:0][WRAP_WORD_W-1:0] wrap_cnt;
 
   cmb_fanout_tree #(
       .WIDTH    ($bits(cnt_req_t)),
@@ -411,7 +412,7 @@ module cmb_top
   );
 
   cmb_or_tree #(
-      .WIDTH (FAIL_CNT_W),
+      .WIDTH (WRAP_WORD_W),
       .N     (NUM_INST),
       .LEVELS(FABRIC_LAT)
   ) u_cnt_return (
@@ -445,6 +446,7 @@ module cmb_top
         .i_member        (member[i]),
         .i_test_mode     (test_mode[i]),
         .i_byte_mask     (byte_mask),
+        .i_transparent   (HAS_TRANSPARENT && mode.transparent),
         .o_fail_flag     (fail_flag[i]),
         .o_hold_req      (hold_req[i]),
         .o_cmp_valid     (cmp_valid[i]),

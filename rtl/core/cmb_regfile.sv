@@ -75,7 +75,7 @@ module cmb_regfile
 
     // FAIL_COUNT tree
     output cnt_req_t                  o_cnt_req,
-    input  logic     [FAIL_CNT_W-1:0] i_cnt,
+    input  logic     [WRAP_WORD_W-1:0] i_cnt,
 
     // Option register blocks
     output reg_req_t o_reg_req,
@@ -412,7 +412,7 @@ module cmb_regfile
           mode_nxt.retest = HAS_REPAIR & acc_wdata[16];
           mode_nxt.stop_n = HAS_DIAG ? acc_wdata[15:12] : '0;
           mode_nxt.stop_en = HAS_DIAG & acc_wdata[11];
-          mode_nxt.alg = builtin_alg_e'(acc_wdata[3:2]);
+          mode_nxt.alg = builtin_alg_e'(acc_wdata[4:2]);
           mode_nxt.src = prog_src_e'(acc_wdata[1:0]);
         end
         REG_INST_SEL:      inst_sel_nxt = acc_wdata[NUM_INST-1:0];
@@ -551,6 +551,7 @@ module cmb_regfile
       cnt_req_r.clear <= start_accept;
       if (serve) begin
         cnt_req_r.inst <= srv_addr[INST_W-1:0];
+        cnt_req_r.word <= WORD_FAIL_COUNT;
       end
     end
   end

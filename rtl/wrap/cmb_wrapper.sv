@@ -15,6 +15,7 @@ module cmb_wrapper
     input logic                  i_member,
     input logic                  i_test_mode,
     input logic  [NUM_BYTES-1:0] i_byte_mask,
+    input logic                  i_transparent,
 
     // results
     output logic                       o_fail_flag,
@@ -31,8 +32,8 @@ module cmb_wrapper
     output fail_entry_t o_rec,
 
     // FAIL_COUNT reads and clear
-    input  cnt_req_t                  i_cnt_req,
-    output logic     [FAIL_CNT_W-1:0] o_cnt,
+    input  cnt_req_t                   i_cnt_req,
+    output logic     [WRAP_WORD_W-1:0] o_cnt,
 
     // applied repair, loaded from the repair segment
     input logic         i_repair_update,
@@ -282,13 +283,14 @@ module cmb_wrapper
 
   // COUNT READ
   // Only the addressed wrapper answers, so the OR tree above needs no select.
-  logic [FAIL_CNT_W-1:0] cnt_r;
+  logic [WRAP_WORD_W-1:0] cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_r <= '0;
     end else begin
-      cnt_r <= (i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX)) ? fail_count : '0;
+      cnt_r <= (i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX)
+                && (i_cnt_req.word == WORD_FAIL_COUNT)) ? WRAP_WORD_W'(fail_count) : '0;
     end
   end
 
@@ -332,6 +334,9 @@ module cmb_wrapper
   end
 
   assign o_repair = repair_r;
+
+  logic unused_transparent;
+  assign unused_transparent = ^{i_transparent, i_cnt_req.lost_clear, rcv_slot.tmode};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
