@@ -343,8 +343,15 @@ On the netlist of the current sources (``make synth-pnr``, 107,435 cells)
 with TCK still from power-up. The power-on load ends by cycle 2,667 and March
 C- on instance 3 takes 659 cycles in both. ``make gate`` passes 51 checks, and
 March C- on all eight macros ends without fail in 20,499 cycles, the count of
-test-pnr, in about 8 minutes. ``make gate-verilator`` and the stuck-at run
-were not repeated on this netlist.
+test-pnr, in about 8 minutes. On a new synthesis of the release sources
+(``make synth-pnr``, 107,435 cells) ``make gate-verilator`` with seed 1
+passes 51 checks. With the stuck-at cell of test-pnr (instance 4, word 63,
+bit 20, stuck at 1, ``+expect_fail=10``) both ``make gate-verilator`` and
+``make gate`` pass 51 checks, with ``INST_FAIL`` = 0x10, ``FAIL_COUNT[4]`` = 3
+and ``RUN_CYCLES`` = 20,499 as the reference model predicts in test-pnr, and
+both ID reads return 0x434D4210. The Verilator model built in about four
+minutes on this machine, and the Icarus run took 536 seconds. Seeds other
+than 1 were not run on this netlist.
 
 The C++ harness does not run the netlist.
 
