@@ -3051,6 +3051,9 @@ ABORT
   goes out, and the run ends with ``aborted`` = 1 and the memory back at its
   start content. The group's signatures are not compared, so its
   ``INST_FAIL`` bits stay 0, and later groups are not run.
+* **After the END of a test pass.** The ABORT acts as between groups. The
+  check slot of that pass is still issued, so the group's signatures are
+  compared, and the run ends with ``aborted`` = 1.
 * A second ABORT while one is held changes nothing.
 
 Loops need s = 0 at their boundaries, so a held ABORT waits at most for the
@@ -3113,7 +3116,10 @@ Cycle budget
 
 Inside an element one slot is issued every cycle. In the test pass each read
 followed by a write at the same address adds G idle slots, and no other idle
-slot is added between addresses. Transparent March C- on a 4,096-word
+slot is added between addresses. The turnaround slots have kind 3, carry the
+element's fields and never carry ``first`` or ``advance``. In the prediction
+pass each ELEMENT without a compare read may add one more idle slot between
+elements. Transparent March C- on a 4,096-word
 instance takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES`` with N
 = 4,096 (123,008 with G = 4), and four instances of different depths in one
 group take at most the deepest one's time plus 128 cycles.
