@@ -17,6 +17,9 @@ module cmb_alg_rom
   localparam logic [PC_W-1:0] PC_CHECKER = 6'd14;
   localparam logic [PC_W-1:0] PC_ADDR_DEC = 6'd21;
   localparam logic [PC_W-1:0] PC_LAST = 6'd54;
+  localparam logic [PC_W-1:0] PC_TRANS_MARCH_CM = 6'd1;  // March C- without its first element
+  // Reserved algorithms start past the table, so their first fetch reports error 4.
+  localparam logic [PC_W-1:0] PC_RESERVED = PC_LAST + 1'b1;
 
   localparam logic UP = 1'b0;
   localparam logic DOWN = 1'b1;
@@ -161,7 +164,9 @@ module cmb_alg_rom
       ALG_MARCH_CM: o_alg_start = PC_MARCH_CM;
       ALG_MARCH_RAW: o_alg_start = PC_MARCH_RAW;
       ALG_CHECKER: o_alg_start = PC_CHECKER;
-      default: o_alg_start = PC_ADDR_DEC;
+      ALG_ADDR_DEC: o_alg_start = PC_ADDR_DEC;
+      ALG_TRANS_MARCH_CM: o_alg_start = PC_TRANS_MARCH_CM;
+      default: o_alg_start = PC_RESERVED;
     endcase
   end
 

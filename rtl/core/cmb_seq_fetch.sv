@@ -22,7 +22,14 @@ module cmb_seq_fetch
     output logic                       o_dec_pc_err,    // fetched past the program
     output logic                       o_dec_illegal,
     output logic                       o_dec_final,     // END that finishes the program
-    output pattern_e                   o_dec_first_pat  // lowest pattern of a BG_BEGIN mask
+    output pattern_e                   o_dec_first_pat, // lowest pattern of a BG_BEGIN mask
+
+    // element facts for transparent runs
+    output logic       o_dec_has_cmp,   // has a compare read
+    output logic       o_dec_not_read,  // first operation that is not idle is no read
+    output logic [1:0] o_dec_pol_ok,    // reads match the state, entered with state 0 or 1
+    output logic       o_dec_writes,
+    output logic       o_dec_write_pol  // polarity of the last write
 );
 
   // SOURCE SELECT
@@ -138,6 +145,47 @@ module cmb_seq_fetch
     end
   end
 
+  // TRANSPARENT ELEMENT FACTS
+  // These depend on the word alone, so the rule checks at execution only pick
+  // the entry for the current memory state.
+  logic       has_cmp;
+  logic       not_read;
+  logic [1:0] pol_ok;
+  logic       writes;
+  logic       write_pol;
+
+  always_comb begin
+    logic seen_access;
+    logic [1:0] state;
+    has_cmp     = 1'b0;
+    not_read    = 1'b0;
+    pol_ok      = 2'b11;
+    writes      = 1'b0;
+    write_pol   = 1'b0;
+    seen_access = 1'b0;
+    state       = 2'b10;
+    for (int j = 0; j < MAX_OPS; j++) begin
+      if (OP_IDX_W'(j) <= as_elem.last_op && as_elem.ops[j].kind != OP_IDLE) begin
+        if (!seen_access && as_elem.ops[j].kind == OP_WRITE) begin
+          not_read = 1'b1;
+        end
+        seen_access = 1'b1;
+        if (as_elem.ops[j].kind == OP_WRITE) begin
+          writes    = 1'b1;
+          write_pol = as_elem.ops[j].pol;
+          state     = {2{as_elem.ops[j].pol}};
+        end else begin
+          has_cmp = has_cmp || (as_elem.ops[j].kind == OP_READ);
+          for (int s = 0; s < 2; s++) begin
+            if (as_elem.ops[j].pol != state[s]) begin
+              pol_ok[s] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // DECODE REGISTER
   logic     [   PC_W-1:0] dec_pc_r;
   logic     [INSTR_W-1:0] dec_instr_r;
@@ -146,6 +194,11 @@ module cmb_seq_fetch
   logic                   dec_illegal_r;
   logic                   dec_final_r;
   pattern_e               dec_first_pat_r;
+  logic                   dec_has_cmp_r;
+  logic                   dec_not_read_r;
+  logic     [        1:0] dec_pol_ok_r;
+  logic                   dec_writes_r;
+  logic                   dec_write_pol_r;
 
   always_ff @(posedge i_clk) begin
     if (i_step && d_ready && f_valid_r) begin
@@ -156,6 +209,11 @@ module cmb_seq_fetch
       dec_illegal_r   <= illegal;
       dec_final_r     <= final_end;
       dec_first_pat_r <= first_pat;
+      dec_has_cmp_r   <= has_cmp;
+      dec_not_read_r  <= not_read;
+      dec_pol_ok_r    <= pol_ok;
+      dec_writes_r    <= writes;
+      dec_write_pol_r <= write_pol;
     end
   end
 
@@ -167,6 +225,11 @@ module cmb_seq_fetch
   assign o_dec_illegal   = dec_illegal_r;
   assign o_dec_final     = dec_final_r;
   assign o_dec_first_pat = dec_first_pat_r;
+  assign o_dec_has_cmp   = dec_has_cmp_r;
+  assign o_dec_not_read  = dec_not_read_r;
+  assign o_dec_pol_ok    = dec_pol_ok_r;
+  assign o_dec_writes    = dec_writes_r;
+  assign o_dec_write_pol = dec_write_pol_r;
 
   // STORES
   cmb_ram_sp #(

@@ -1,7 +1,9 @@
 // Microcode sequencer: run control, instruction execution and the root slot register.
 module cmb_sequencer
   import cmb_pkg::*;
-(
+#(
+    parameter bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -9,7 +11,7 @@ module cmb_sequencer
     input logic                    i_start,
     input logic                    i_abort,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the program source, algorithm and retest fields of MODE act here.
+    // Only the program source, algorithm, retest and transparent fields of MODE act here.
     input mode_reg_t               i_mode,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    i_retest_en,    // retest allowed in this build
@@ -60,8 +62,22 @@ module cmb_sequencer
   // Results of the last slot are back at the root after this many cycles.
   localparam int unsigned FABRIC_LAT = fabric_levels(cmb_cfg_pkg::NUM_INST);
   localparam int unsigned DRAIN = FABRIC_LAT + WRAP_FLAG_LAT + RETURN_LAT + 1;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
+  // A transparent group ends with one more slot, the check or close slot.
+  localparam int unsigned DRAIN_W = $clog2(DRAIN + 2);
   localparam int unsigned DEPTH_CNT_W = $clog2(LOOP_DEPTH + 1);
+
+  function automatic int unsigned read_lat_max();
+    int unsigned lat;
+    lat = 0;
+    for (int i = 0; i < int'(cmb_cfg_pkg::NUM_INST); i++) begin
+      if (int'(cmb_cfg_pkg::INST[i].read_lat) > int'(lat)) begin
+        lat = int'(cmb_cfg_pkg::INST[i].read_lat);
+      end
+    end
+    return lat;
+  endfunction
+
+  localparam int unsigned GAP = trans_gap(read_lat_max());
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -107,6 +123,13 @@ module cmb_sequencer
   logic                        grp_skip_r;  // first issue cycle of a group change
   logic                        done_pulse_r;
 
+  // TRANSPARENT RUN STATE
+  logic                        trans_r;
+  logic                        test_pass_r;  // prediction pass over, test pass running
+  logic                        mem_state_r;  // memory state s after the last element
+  logic                        held_r;  // ABORT held for the end of the test pass
+  tmode_e                      end_slot_r;  // check or close slot still to issue
+
   // UNIT OUTPUTS
   logic                        dec_valid;
   logic      [       PC_W-1:0] dec_pc;
@@ -116,6 +139,11 @@ module cmb_sequencer
   logic                        dec_illegal;
   logic                        dec_final;
   pattern_e                    dec_first_pat;
+  logic                        dec_has_cmp;
+  logic                        dec_not_read;
+  logic      [            1:0] dec_pol_ok;
+  logic                        dec_writes;
+  logic                        dec_write_pol;
   logic      [DEPTH_CNT_W-1:0] stack_depth;
   logic                        stack_full;
   logic                        top_bg;
@@ -131,7 +159,15 @@ module cmb_sequencer
   // EXECUTE DECISION
   logic                        step;
   logic                        no_instance;
+  logic                        abort_req;
   logic                        abort;
+  logic                        predicting;
+  logic                        test_pass;
+  logic                        abort_held;
+  logic                        close_now;
+  logic                        pass_switch;
+  logic                        state_boundary;
+  tmode_e                      elem_tmode;
   logic                        busy_abort;
   logic                        engine_free;
   logic                        take;
@@ -153,11 +189,28 @@ module cmb_sequencer
   assign no_instance = rom_run_r ? i_rom_sel_empty : i_grp_empty;
   // A run with an empty selection always ends with error 6 alone. An ABORT in its
   // start or drain cycles is accepted and changes nothing, so RA_STATUS.valid stays set.
-  assign abort = i_abort && !((state_r == ST_START) && no_instance)
-              && !((state_r == ST_DRAIN) && (err_code_r == ERR_NO_INSTANCE));
+  assign abort_req = i_abort && !((state_r == ST_START) && no_instance)
+                  && !((state_r == ST_DRAIN) && (err_code_r == ERR_NO_INSTANCE));
+
+  // Transparent passes
+  assign predicting = trans_r && !test_pass_r;
+  assign test_pass = trans_r && test_pass_r && (state_r == ST_RUN);
+  assign elem_tmode = !trans_r ? TM_OFF : (test_pass_r ? TM_TEST : TM_PREDICT);
+
+  // An ABORT in a test pass waits until the memory state is 0 between
+  // instructions, because stopping with s = 1 would leave words inverted. It
+  // cuts a pause, which restores nothing.
+  assign abort = abort_req && !test_pass;
+  assign abort_held = test_pass && (held_r || abort_req);
+  assign close_now = abort_held && !mem_state_r && (!elem_active || (elem_last && step));
+
   assign busy_abort = abort && (state_r != ST_IDLE);
-  assign engine_free = (!elem_active || elem_last) && (!pause_active_r || pause_left_r == '0);
-  assign take = (state_r == ST_RUN) && step && !abort && dec_valid && engine_free;
+  assign engine_free = (!elem_active || elem_last)
+                    && (!pause_active_r || pause_left_r == '0 || abort_held);
+  assign take = (state_r == ST_RUN) && step && !abort && !close_now && dec_valid && engine_free;
+  assign state_boundary = (dec_opcode == OPC_BG_BEGIN) || (dec_opcode == OPC_BG_END)
+                       || (dec_opcode == OPC_REP_BEGIN) || (dec_opcode == OPC_REP_END)
+                       || (dec_opcode == OPC_END);
 
   // The budget wins over every other error, because the instruction is never executed.
   always_comb begin
@@ -172,11 +225,19 @@ module cmb_sequencer
       take_err = ERR_STACK_OVERFLOW;
     end else if ((dec_opcode == OPC_BG_END && !top_bg) || (dec_opcode == OPC_REP_END && !top_rep)) begin
       take_err = ERR_STACK_UNDERFLOW;
+    end else if (predicting && dec_opcode == OPC_ELEMENT && dec_not_read) begin
+      take_err = ERR_T_FIRST_OP;
+    end else if (predicting && dec_opcode == OPC_ELEMENT && !dec_pol_ok[mem_state_r]) begin
+      take_err = ERR_T_READ_POL;
+    end else if (predicting && state_boundary && mem_state_r) begin
+      take_err = ERR_T_STATE;
     end
   end
 
   assign exec = take && (take_err == ERR_NONE);
   assign finish_program = exec && (dec_opcode == OPC_END) && dec_final;
+  // The prediction pass's END starts the test pass of the same group.
+  assign pass_switch = finish_program && predicting;
   assign redirect = exec && (dec_opcode == OPC_BG_END || dec_opcode == OPC_REP_END) && loop_more;
   // The scheduler drops the ended group a cycle after the next-group pulse, so
   // the first issue cycle of a group change takes no group. Counting issue
@@ -222,6 +283,9 @@ module cmb_sequencer
       rewind_r      <= 1'b0;
       rom_left_r    <= '0;
       rom_first_r   <= 1'b0;
+      trans_r       <= 1'b0;
+      test_pass_r   <= 1'b0;
+      end_slot_r    <= TM_OFF;
     end else begin
       run_start_r  <= 1'b0;
       pass_start_r <= 1'b0;
@@ -240,6 +304,9 @@ module cmb_sequencer
             rom_run_r     <= (i_mode.src == SRC_ROM_TEST);
             retest_r      <= i_retest_en && i_mode.retest && (i_mode.src != SRC_ROM_TEST);
             retest_pass_r <= 1'b0;
+            trans_r       <= HAS_TRANSPARENT && i_mode.transparent && (i_mode.src != SRC_ROM_TEST);
+            test_pass_r   <= 1'b0;
+            end_slot_r    <= TM_OFF;
           end
         end
 
@@ -270,8 +337,9 @@ module cmb_sequencer
             final_r      <= 1'b1;
             aborted_r    <= 1'b1;
           end else if (group_accept) begin
-            grp_last_r <= i_grp_last;
-            state_r    <= ST_RUN;
+            grp_last_r  <= i_grp_last;
+            state_r     <= ST_RUN;
+            test_pass_r <= 1'b0;
           end
         end
 
@@ -314,19 +382,31 @@ module cmb_sequencer
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
             aborted_r    <= 1'b1;
+          end else if (close_now) begin
+            state_r      <= ST_DRAIN;
+            drain_left_r <= DRAIN_W'(DRAIN + 1);
+            final_r      <= 1'b1;
+            aborted_r    <= 1'b1;
+            end_slot_r   <= TM_CLOSE;
           end else if (take && take_err != ERR_NONE) begin
             state_r      <= ST_DRAIN;
             drain_left_r <= DRAIN_W'(DRAIN);
             final_r      <= 1'b1;
             err_code_r   <= take_err;
+          end else if (pass_switch) begin
+            test_pass_r <= 1'b1;
           end else if (finish_program) begin
             state_r      <= ST_DRAIN;
-            drain_left_r <= DRAIN_W'(DRAIN);
+            drain_left_r <= trans_r ? DRAIN_W'(DRAIN + 1) : DRAIN_W'(DRAIN);
             final_r      <= grp_last_r;
+            end_slot_r   <= trans_r ? TM_CHECK : TM_OFF;
           end
         end
 
         ST_DRAIN: begin
+          if (step) begin
+            end_slot_r <= TM_OFF;
+          end
           if (to_retest) begin
             state_r    <= ST_RETEST;
             final_r    <= 1'b0;
@@ -385,9 +465,30 @@ module cmb_sequencer
     end else if (take) begin
       pc_r <= dec_pc;
       if (exec) begin
-        steps_r       <= (steps_r == '1) ? steps_r : steps_r + 1'b1;
-        group_steps_r <= group_steps_r + 1'b1;
-        at_budget_r   <= (group_steps_r == budget_m1_r);
+        steps_r <= (steps_r == '1) ? steps_r : steps_r + 1'b1;
+        // The test pass counts its own steps from 0, as a group does.
+        if (pass_switch) begin
+          group_steps_r <= '0;
+          at_budget_r   <= (budget_m1_r == '1);
+        end else begin
+          group_steps_r <= group_steps_r + 1'b1;
+          at_budget_r   <= (group_steps_r == budget_m1_r);
+        end
+      end
+    end
+  end
+
+  // MEMORY STATE AND HELD ABORT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_state_r <= 1'b0;
+      held_r      <= 1'b0;
+    end else begin
+      held_r <= abort_held && !close_now;
+      if ((state_r == ST_IDLE && i_start) || group_accept || pass_switch) begin
+        mem_state_r <= 1'b0;
+      end else if (exec && dec_opcode == OPC_ELEMENT && dec_writes) begin
+        mem_state_r <= HAS_TRANSPARENT && dec_write_pol;
       end
     end
   end
@@ -397,9 +498,9 @@ module cmb_sequencer
     if (!i_rst_n) begin
       pause_active_r <= 1'b0;
       pause_left_r   <= '0;
-    end else if (state_r != ST_RUN || abort) begin
+    end else if (state_r != ST_RUN || abort || abort_held) begin
       pause_active_r <= 1'b0;
-    end else if (exec && dec_opcode == OPC_PAUSE) begin
+    end else if (exec && dec_opcode == OPC_PAUSE && !predicting) begin
       pause_active_r <= 1'b1;
       pause_left_r   <= dec_pause.cycles;
     end else if (step && pause_active_r) begin
@@ -422,6 +523,8 @@ module cmb_sequencer
       slot_nxt.clear = 1'b1;
     end else if (state_r == ST_RUN && step && !abort && elem_active) begin
       slot_nxt = elem_slot;
+    end else if (state_r == ST_DRAIN && step && end_slot_r != TM_OFF) begin
+      slot_nxt.tmode = end_slot_r;
     end else if (state_r == ST_ROM && step && !abort) begin
       slot_nxt.kind    = OP_READ_NCMP;
       slot_nxt.first   = rom_first_r;
@@ -467,7 +570,7 @@ module cmb_sequencer
       .i_alg          (i_mode.alg),
       .i_run          (state_r == ST_RUN && !abort),
       .i_step         (step),
-      .i_restart      (group_accept),
+      .i_restart      (group_accept || pass_switch),
       .i_redirect     (redirect),
       .i_redirect_pc  (body_pc),
       .i_consume      (take),
@@ -481,14 +584,19 @@ module cmb_sequencer
       .o_dec_pc_err   (dec_pc_err),
       .o_dec_illegal  (dec_illegal),
       .o_dec_final    (dec_final),
-      .o_dec_first_pat(dec_first_pat)
+      .o_dec_first_pat(dec_first_pat),
+      .o_dec_has_cmp  (dec_has_cmp),
+      .o_dec_not_read (dec_not_read),
+      .o_dec_pol_ok   (dec_pol_ok),
+      .o_dec_writes   (dec_writes),
+      .o_dec_write_pol(dec_write_pol)
   );
 
   cmb_seq_loop u_loop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_run_init  (state_r == ST_IDLE && i_start),
-      .i_group_init(group_accept),
+      .i_group_init(group_accept || pass_switch),
       .i_exec      (exec),
       .i_opcode    (dec_opcode),
       .i_instr     (dec_instr),
@@ -504,15 +612,20 @@ module cmb_sequencer
       .o_iter      (iter)
   );
 
-  cmb_seq_elem u_elem (
+  // An element without a compare read issues nothing in a prediction pass.
+  cmb_seq_elem #(
+      .TRANSPARENT(HAS_TRANSPARENT),
+      .GAP        (GAP)
+  ) u_elem (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_kill  (busy_abort),
       .i_step  (step),
-      .i_load  (exec && dec_opcode == OPC_ELEMENT),
+      .i_load  (exec && dec_opcode == OPC_ELEMENT && (!predicting || dec_has_cmp)),
       .i_instr (dec_instr),
       .i_pc    (dec_pc),
       .i_len_m1(elem_len_m1),
+      .i_tmode (elem_tmode),
       .i_bg    (bg),
       .i_iter  (iter),
       .o_active(elem_active),
@@ -612,6 +725,61 @@ module cmb_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done_pulse && o_err_code == ERR_NO_INSTANCE |-> !o_aborted)
   else $error("run ended with error 6 and aborted");
+
+  a_transparent_option :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !HAS_TRANSPARENT |-> !trans_r)
+  else $error("transparent run in a build without the option");
+
+  a_tmode_in_transparent_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_nxt.tmode != TM_OFF |-> trans_r)
+  else $error("pass marked on a slot of a normal run");
+
+  a_predict_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot.tmode == TM_PREDICT |-> o_slot.kind == OP_READ)
+  else $error("prediction pass issued other than a compare read");
+
+  a_end_slot_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot.tmode == TM_CHECK || o_slot.tmode == TM_CLOSE |->
+      o_slot.kind == OP_IDLE && !o_slot.first && !o_slot.advance && !o_slot.clear)
+  else $error("check or close slot carries an operation");
+
+  a_close_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_nxt.tmode == TM_CLOSE |-> aborted_r)
+  else $error("close slot without an abort");
+
+  a_held_in_test_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> test_pass)
+  else $error("ABORT held outside a test pass");
+
+  a_held_no_pause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !pause_active_r)
+  else $error("pause runs on under a held ABORT");
+
+  a_no_test_pass_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && trans_r && test_pass_r |-> take_err == ERR_NONE)
+  else $error("error %0d in a test pass", take_err);
+
+  a_pass_switch_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_switch |=> !o_grp_end && !o_grp_next && !o_pass_start && !o_done_pulse)
+  else $error("pass switch seen as a group event");
+
+  // The test pass replays the prediction pass, so it ends on the same step count.
+  logic [STEP_W-1:0] predict_steps_r;
+
+  always_ff @(posedge i_clk) begin
+    if (pass_switch) begin
+      predict_steps_r <= group_steps_r;
+    end
+  end
+
+  a_test_pass_replays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish_program && trans_r && test_pass_r |-> group_steps_r == predict_steps_r)
+  else $error("test pass took %0d steps, prediction pass %0d", group_steps_r, predict_steps_r);
 
   a_steps_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,20 @@ module cmb_seq_tb;
   localparam int unsigned ROM_LAST = 54;
   localparam int unsigned TIMEOUT = 400000;
 
+  // Turnaround of a test pass: the build's largest read latency plus one
+  function automatic int unsigned spec_gap();
+    int unsigned lat;
+    lat = 0;
+    foreach (cmb_cfg_pkg::INST[i]) begin
+      if (32'(cmb_cfg_pkg::INST[i].read_lat) > lat) lat = 32'(cmb_cfg_pkg::INST[i].read_lat);
+    end
+    return lat + 1;
+  endfunction
+
+  localparam int unsigned GAP_TB = spec_gap();
+
+  bit trans_run = 1'b0;  // runs and the model are transparent
+
   // CLOCK AND DUT
   logic        clk;
   int unsigned cyc;
@@ -209,7 +223,8 @@ module cmb_seq_tb;
   // PROGRAMS
   logic [INSTR_W-1:0] prog[UCODE_DEPTH];
   logic [INSTR_W-1:0] rom_model[$];
-  int unsigned alg_base[4] = '{0, 7, 14, 21};
+  // Entry points as specified, reserved algorithms past the last entry
+  int unsigned alg_base[8] = '{0, 7, 14, 21, 1, ROM_LAST + 1, ROM_LAST + 1, ROM_LAST + 1};
 
   task automatic clear_prog();
     for (int i = 0; i < UCODE_DEPTH; i++) prog[i] = fin();
@@ -297,6 +312,7 @@ module cmb_seq_tb;
   slot_t exp_slots[$];
   int exp_gap_min[$];
   int exp_gap_max[$];  // -1: no bound (first slot of a group)
+  bit exp_turn[$];  // turnaround slot of a test pass, idle in any form
   err_code_e exp_err;
   int unsigned exp_steps;
   int unsigned exp_pc;  // last instruction taken, erroring or not
@@ -317,6 +333,7 @@ module cmb_seq_tb;
     return {v[30:0], 1'b0} ^ (v[31] ? LFSR_TAPS : 32'd0);
   endfunction
 
+  // Transparent runs: each group runs a prediction pass (pass 0) and a test pass (pass 1).
   function automatic void generate_expected(input prog_src_e src, input builtin_alg_e alg,
                                             input logic [31:0] budget, input bit sel_empty);
     frame_s stack[$];
@@ -329,6 +346,7 @@ module cmb_seq_tb;
     exp_slots.delete();
     exp_gap_min.delete();
     exp_gap_max.delete();
+    exp_turn.delete();
     exp_err       = ERR_NONE;
     exp_steps     = 0;
     exp_pc        = 0;
@@ -340,175 +358,259 @@ module cmb_seq_tb;
     if (src == SRC_ROM_TEST) return;
 
     for (int g = 0; g < int'(num_groups); g++) begin
-      int unsigned len_lin, len_pow, group_steps;
-      bit group_done;
-      len_lin = grp_depth[g];
-      len_pow = 1 << grp_aw[g];
+      int unsigned len_lin, len_pow;
+      len_lin  = grp_depth[g];
+      len_pow  = 1 << grp_aw[g];
+      had_elem = 0;
+      gap_min  = 0;
+      gap_max  = 2;
 
-      // every group starts like a run
-      stack.delete();
-      lfsr        = LFSR_SEED;
-      group_steps = 0;
-      pat         = 0;
-      walk        = 0;
-      iter        = 0;
-      model_pc    = (src == SRC_BUILTIN_ONE) ? alg_base[alg] : 0;
-      last_pc     = (src == SRC_UCODE) ? UCODE_DEPTH - 1 : ROM_LAST;
-      had_elem    = 0;
-      gap_min     = 0;
-      gap_max     = 2;
-      group_done  = 0;
+      for (int pass = 0; pass < (trans_run ? 2 : 1); pass++) begin
+        int unsigned group_steps;
+        bit group_done, predict, mem_state;
+        tmode_e tmode;
+        predict = trans_run && (pass == 0);
+        tmode   = !trans_run ? TM_OFF : (predict ? TM_PREDICT : TM_TEST);
 
-      while (!group_done) begin
-        logic [3:0] opc;
-        exp_pc = model_pc % UCODE_DEPTH;
-        if (group_steps == budget) begin
-          exp_err = ERR_STEP_BUDGET;
-          return;
-        end
-        if (model_pc > last_pc) begin
-          exp_err = ERR_PC_RANGE;
-          return;
-        end
-        w   = (src == SRC_UCODE) ? prog[model_pc] : rom_model[model_pc];
-        opc = w[47:44];
-        if (opc > 4'h6 || (opc == 4'h1 && w[41:40] == 2'd3) || (opc == 4'h2 && w[43:36] == 0)) begin
-          exp_err = ERR_ILLEGAL_OPCODE;
-          return;
-        end
-        if ((opc == 4'h2 || opc == 4'h4) && stack.size() == LOOP_DEPTH) begin
-          exp_err = ERR_STACK_OVERFLOW;
-          return;
-        end
-        if ((opc == 4'h3 && (stack.size() == 0 || !stack[$].is_bg))
-            || (opc == 4'h5 && (stack.size() == 0 || stack[$].is_bg))) begin
-          exp_err = ERR_STACK_UNDERFLOW;
-          return;
-        end
-        exp_steps++;
-        group_steps++;
-        if ((opc == 4'h2 || opc == 4'h4) && stack.size() + 1 > exp_max_depth) begin
-          exp_max_depth = stack.size() + 1;
-        end
+        // every group and every pass starts like a run
+        stack.delete();
+        lfsr        = LFSR_SEED;
+        group_steps = 0;
+        pat         = 0;
+        walk        = 0;
+        iter        = 0;
+        mem_state   = 0;
+        model_pc    = (src == SRC_BUILTIN_ONE) ? alg_base[alg] : 0;
+        last_pc     = (src == SRC_UCODE) ? UCODE_DEPTH - 1 : ROM_LAST;
+        group_done  = 0;
 
-        case (opc)
-          4'h1: begin
-            int unsigned len, last_op, hammer;
-            len     = (w[41:40] == 2'd0) ? len_lin : len_pow;
-            last_op = 32'(w[35:33]);
-            hammer  = 32'(w[32:25]);
-            for (int unsigned k = 0; k < len; k++) begin
-              for (int unsigned j = 0; j <= last_op; j++) begin
-                logic [2:0] op;
-                int unsigned reps;
-                op   = w[3*j+:3];
-                reps = (op[2:1] == 2'd0) ? hammer + 1 : 1;
-                for (int unsigned h = 0; h < reps; h++) begin
-                  slot_t s;
-                  s         = SLOT_IDLE;
-                  s.kind    = op_kind_e'(op[2:1]);
-                  s.pol     = op[0];
-                  s.first   = (k == 0 && j == 0 && h == 0);
-                  s.advance = (j == last_op && h == reps - 1);
-                  s.clear   = 1'b0;
-                  s.dir     = w[43];
-                  s.order   = w[42];
-                  s.mode    = addr_mode_e'(w[41:40]);
-                  s.pow_bit = w[39:36];
-                  s.bg      = '{pattern: pattern_e'(pat), walk: WALK_W'(walk), lfsr: lfsr};
-                  s.tag     = '{pc: PC_W'(model_pc), op: OP_IDX_W'(j), iter: ITER_W'(iter)};
-                  exp_slots.push_back(s);
-                  if (s.first) begin
-                    exp_gap_min.push_back(had_elem ? gap_min : 0);
-                    exp_gap_max.push_back(had_elem ? gap_max : -1);
-                  end else begin
-                    exp_gap_min.push_back(0);
-                    exp_gap_max.push_back(0);
+        while (!group_done) begin
+          logic [3:0] opc;
+          exp_pc = model_pc % UCODE_DEPTH;
+          if (group_steps == budget) begin
+            exp_err = ERR_STEP_BUDGET;
+            return;
+          end
+          if (model_pc > last_pc) begin
+            exp_err = ERR_PC_RANGE;
+            return;
+          end
+          w   = (src == SRC_UCODE) ? prog[model_pc] : rom_model[model_pc];
+          opc = w[47:44];
+          if (opc > 4'h6 || (opc == 4'h1 && w[41:40] == 2'd3) || (opc == 4'h2 && w[43:36] == 0)) begin
+            exp_err = ERR_ILLEGAL_OPCODE;
+            return;
+          end
+          if ((opc == 4'h2 || opc == 4'h4) && stack.size() == LOOP_DEPTH) begin
+            exp_err = ERR_STACK_OVERFLOW;
+            return;
+          end
+          if ((opc == 4'h3 && (stack.size() == 0 || !stack[$].is_bg))
+              || (opc == 4'h5 && (stack.size() == 0 || stack[$].is_bg))) begin
+            exp_err = ERR_STACK_UNDERFLOW;
+            return;
+          end
+
+          // program rules of the prediction pass
+          if (predict && opc == 4'h1) begin
+            bit seen, state;
+            seen  = 0;
+            state = mem_state;
+            for (int unsigned j = 0; j <= 32'(w[35:33]); j++) begin
+              logic [1:0] kind;
+              kind = w[3*j+1+:2];
+              if (kind == 2'd3) continue;
+              if (!seen && kind == 2'd0) begin
+                exp_err = ERR_T_FIRST_OP;
+                return;
+              end
+              seen = 1;
+            end
+            for (int unsigned j = 0; j <= 32'(w[35:33]); j++) begin
+              logic [2:0] op;
+              op = w[3*j+:3];
+              if (op[2:1] == 2'd0) state = op[0];
+              else if (op[2:1] != 2'd3 && op[0] != state) begin
+                exp_err = ERR_T_READ_POL;
+                return;
+              end
+            end
+          end
+          if (predict && mem_state && (opc == 4'h0 || (opc >= 4'h2 && opc <= 4'h5))) begin
+            exp_err = ERR_T_STATE;
+            return;
+          end
+
+          exp_steps++;
+          group_steps++;
+          if ((opc == 4'h2 || opc == 4'h4) && stack.size() + 1 > exp_max_depth) begin
+            exp_max_depth = stack.size() + 1;
+          end
+
+          case (opc)
+            4'h1: begin
+              int unsigned len, last_op, hammer, issued;
+              len     = (w[41:40] == 2'd0) ? len_lin : len_pow;
+              last_op = 32'(w[35:33]);
+              hammer  = 32'(w[32:25]);
+              issued  = 0;
+              for (int unsigned k = 0; k < len; k++) begin
+                int last_issued;
+                bit after_read;
+                // last operation issued at this address
+                last_issued = -1;
+                for (int unsigned j = 0; j <= last_op; j++) begin
+                  if (!predict || w[3*j+1+:2] == 2'd1) last_issued = int'(j);
+                end
+                after_read = 0;
+                for (int unsigned j = 0; j <= last_op; j++) begin
+                  logic [2:0] op;
+                  int unsigned reps;
+                  op   = w[3*j+:3];
+                  reps = (op[2:1] == 2'd0) ? hammer + 1 : 1;
+                  if (predict && op[2:1] != 2'd1) continue;
+                  // turnaround before a write that follows a read
+                  if (trans_run && !predict && op[2:1] == 2'd0 && after_read) begin
+                    for (int t = 0; t < int'(GAP_TB); t++) begin
+                      slot_t s;
+                      s = SLOT_IDLE;
+                      exp_slots.push_back(s);
+                      exp_turn.push_back(1);
+                      exp_gap_min.push_back(0);
+                      exp_gap_max.push_back(0);
+                    end
+                  end
+                  if (op[2:1] != 2'd3) after_read = (op[2:1] != 2'd0);
+                  for (int unsigned h = 0; h < reps; h++) begin
+                    slot_t s;
+                    s         = SLOT_IDLE;
+                    s.tmode   = tmode;
+                    s.kind    = op_kind_e'(op[2:1]);
+                    s.pol     = op[0];
+                    s.first   = (issued == 0);
+                    s.advance = (int'(j) == last_issued && h == reps - 1);
+                    s.clear   = 1'b0;
+                    s.dir     = w[43];
+                    s.order   = w[42];
+                    s.mode    = addr_mode_e'(w[41:40]);
+                    s.pow_bit = w[39:36];
+                    s.bg      = '{pattern: pattern_e'(pat), walk: WALK_W'(walk), lfsr: lfsr};
+                    s.tag     = '{pc: PC_W'(model_pc), op: OP_IDX_W'(j), iter: ITER_W'(iter)};
+                    exp_slots.push_back(s);
+                    exp_turn.push_back(0);
+                    if (s.first) begin
+                      exp_gap_min.push_back(had_elem ? gap_min : 0);
+                      exp_gap_max.push_back(had_elem ? gap_max : -1);
+                    end else begin
+                      exp_gap_min.push_back(0);
+                      exp_gap_max.push_back(0);
+                    end
+                    issued++;
                   end
                 end
               end
+              for (int unsigned j = 0; j <= last_op; j++) begin
+                if (w[3*j+1+:2] == 2'd0) mem_state = w[3*j];
+              end
+              if (issued > 0) begin
+                had_elem = 1;
+                gap_min  = 0;
+                gap_max  = 2;
+              end else begin
+                gap_max++;
+              end
+              model_pc++;
             end
-            had_elem = 1;
-            gap_min  = 0;
-            gap_max  = 2;
-            model_pc++;
-          end
-          4'h2: begin
-            frame_s f;
-            f.is_bg      = 1;
-            f.body       = model_pc + 1;
-            f.count      = 0;
-            f.mask       = 32'(w[43:36]);
-            f.walk_last  = 32'(w[35:28]);
-            f.saved_pat  = pat;
-            f.saved_walk = walk;
-            f.saved_iter = iter;
-            stack.push_back(f);
-            for (int p = 7; p >= 0; p--) if (f.mask[p]) pat = p;
-            walk = 0;
-            iter = 0;
-            gap_max++;
-            model_pc++;
-          end
-          4'h3: begin
-            int unsigned next_pat;
-            bit walking;
-            lfsr    = lfsr_step(lfsr);
-            walking = (pat == 32'(PAT_WALK_ONES) || pat == 32'(PAT_WALK_ZEROS));
-            next_pat = 8;
-            for (int p = 7; p > int'(pat); p--) if (stack[$].mask[p]) next_pat = p;
-            gap_max++;
-            if (walking && walk < stack[$].walk_last) begin
-              walk++;
-              iter++;
-              model_pc = stack[$].body;
-            end else if (next_pat < 8) begin
-              pat  = next_pat;
+            4'h2: begin
+              frame_s f;
+              f.is_bg      = 1;
+              f.body       = model_pc + 1;
+              f.count      = 0;
+              f.mask       = 32'(w[43:36]);
+              f.walk_last  = 32'(w[35:28]);
+              f.saved_pat  = pat;
+              f.saved_walk = walk;
+              f.saved_iter = iter;
+              stack.push_back(f);
+              for (int p = 7; p >= 0; p--) if (f.mask[p]) pat = p;
               walk = 0;
-              iter++;
-              model_pc = stack[$].body;
-            end else begin
-              pat  = stack[$].saved_pat;
-              walk = stack[$].saved_walk;
-              iter = stack[$].saved_iter;
-              void'(stack.pop_back());
-              model_pc++;
-            end
-          end
-          4'h4: begin
-            frame_s f;
-            f = '{is_bg: 0, body: model_pc + 1, count: 32'(w[43:28]), default: 0};
-            stack.push_back(f);
-            gap_max++;
-            model_pc++;
-          end
-          4'h5: begin
-            gap_max++;
-            if (stack[$].count != 0) begin
-              frame_s top;
-              top = stack[$];
-              top.count--;
-              stack[stack.size()-1] = top;
-              model_pc = top.body;
-            end else begin
-              void'(stack.pop_back());
-              model_pc++;
-            end
-          end
-          4'h6: begin
-            gap_min += int'(w[31:0]) + 1;
-            gap_max += int'(w[31:0]) + 1;
-            model_pc++;
-          end
-          default: begin
-            if (src == SRC_BUILTIN_SET && model_pc != ROM_LAST) begin
+              iter = 0;
               gap_max++;
               model_pc++;
-            end else begin
-              group_done = 1;
             end
-          end
-        endcase
+            4'h3: begin
+              int unsigned next_pat;
+              bit walking;
+              lfsr    = lfsr_step(lfsr);
+              walking = (pat == 32'(PAT_WALK_ONES) || pat == 32'(PAT_WALK_ZEROS));
+              next_pat = 8;
+              for (int p = 7; p > int'(pat); p--) if (stack[$].mask[p]) next_pat = p;
+              gap_max++;
+              if (walking && walk < stack[$].walk_last) begin
+                walk++;
+                iter++;
+                model_pc = stack[$].body;
+              end else if (next_pat < 8) begin
+                pat  = next_pat;
+                walk = 0;
+                iter++;
+                model_pc = stack[$].body;
+              end else begin
+                pat  = stack[$].saved_pat;
+                walk = stack[$].saved_walk;
+                iter = stack[$].saved_iter;
+                void'(stack.pop_back());
+                model_pc++;
+              end
+            end
+            4'h4: begin
+              frame_s f;
+              f = '{is_bg: 0, body: model_pc + 1, count: 32'(w[43:28]), default: 0};
+              stack.push_back(f);
+              gap_max++;
+              model_pc++;
+            end
+            4'h5: begin
+              gap_max++;
+              if (stack[$].count != 0) begin
+                frame_s top;
+                top = stack[$];
+                top.count--;
+                stack[stack.size()-1] = top;
+                model_pc = top.body;
+              end else begin
+                void'(stack.pop_back());
+                model_pc++;
+              end
+            end
+            4'h6: begin
+              // a prediction pass issues no pause slot
+              if (!predict) gap_min += int'(w[31:0]) + 1;
+              gap_max += predict ? 1 : int'(w[31:0]) + 1;
+              model_pc++;
+            end
+            default: begin
+              if (src == SRC_BUILTIN_SET && model_pc != ROM_LAST) begin
+                gap_max++;
+                model_pc++;
+              end else begin
+                group_done = 1;
+                gap_max++;
+              end
+            end
+          endcase
+        end
+
+        // the test pass ends with the check slot
+        if (trans_run && !predict) begin
+          slot_t s;
+          s       = SLOT_IDLE;
+          s.tmode = TM_CHECK;
+          exp_slots.push_back(s);
+          exp_turn.push_back(0);
+          exp_gap_min.push_back(gap_min);
+          exp_gap_max.push_back(gap_max);
+        end
       end
     end
   endfunction
@@ -526,6 +628,7 @@ module cmb_seq_tb;
   bit run_flags_ok;  // run_active follows busy, stopped stays low
   int unsigned hold_pct;
   int unsigned abort_at;  // cycles after start, 0 for none
+  int unsigned abort_at2 = 0;  // a second ABORT
   bit sel_empty;
 
   task automatic do_run();
@@ -551,7 +654,7 @@ module cmb_seq_tb;
         run_holds.push_back(prev_hold);
       end
       hold  = (hold_pct != 0) && ((rng() % 100) < hold_pct);
-      abort = (abort_at != 0) && (k == abort_at);
+      abort = ((abort_at != 0) && (k == abort_at)) || ((abort_at2 != 0) && (k == abort_at2));
       #1;
       prev_hold = hold;
       if (32'(stack_depth) > run_max_depth) run_max_depth = 32'(stack_depth);
@@ -648,6 +751,18 @@ module cmb_seq_tb;
         check(s.kind == OP_IDLE, "clear slot carries an operation");
         continue;
       end
+      if (e < exp_slots.size() && exp_turn[e]) begin
+        if (s.kind != OP_IDLE || s.first || s.advance || !(s.tmode inside {TM_OFF, TM_TEST})) begin
+          check(0, $sformatf("turnaround slot %0d: got %h", e, s));
+          return;
+        end
+        if (gap != 0) begin
+          check(0, $sformatf("%0d idle slots inside the turnaround at slot %0d", gap, e));
+          return;
+        end
+        e++;
+        continue;
+      end
       if (s == SLOT_IDLE) begin
         gap++;
         continue;
@@ -705,10 +820,11 @@ module cmb_seq_tb;
 
   task automatic run_against_model(input prog_src_e src, input builtin_alg_e alg,
                                    input logic [31:0] budget);
-    mode        = '0;
-    mode.src    = src;
-    mode.alg    = alg;
-    step_budget = budget;
+    mode             = '0;
+    mode.src         = src;
+    mode.alg         = alg;
+    mode.transparent = trans_run;
+    step_budget      = budget;
     generate_expected(src, alg, budget, sel_empty);
     do_run();
     check_stream(1);
@@ -1112,7 +1228,7 @@ module cmb_seq_tb;
       check(rom_word == spec_rom_word(i), $sformatf(
             "entry %0d: %h, listing %h", i, rom_word, spec_rom_word(i)));
     end
-    for (int a = 0; a < 4; a++) begin
+    for (int a = 0; a < 8; a++) begin
       rom_alg = builtin_alg_e'(a);
       #1;
       check(32'(rom_alg_start) == alg_base[a], $sformatf("entry point of algorithm %0d", a));
@@ -1262,6 +1378,442 @@ module cmb_seq_tb;
     check(max_plain_gap <= 2, $sformatf("gap %0d", max_plain_gap));
     $display("  largest idle gap between plain consecutive elements: %0d", max_plain_gap);
     end_case();
+
+
+    // TRANSPARENT RUNS
+    trans_run = 1;
+
+    // Every instruction class in both passes, two groups
+    clear_prog();
+    prog[0]  = el(0, 0, 0, 0, "r0,w1");
+    prog[1]  = el(0, 1, 1, 0, "n1,i0,w0,r0");
+    prog[2]  = bgb((1 << PAT_CHECKER) | (1 << PAT_WALK_ONES), 1);
+    prog[3]  = el(1, 0, 0, 0, "r0,w1,r1,i0,i1,w0", 2);
+    prog[4]  = el(0, 0, 0, 0, "i0,n0");
+    prog[5]  = bge();
+    prog[6]  = repb(1);
+    prog[7]  = el(0, 0, 2, 1, "r0,w1,w0");
+    prog[8]  = repe();
+    prog[9]  = el(0, 0, 0, 0, "r0,w1");
+    prog[10] = pause(3);
+    prog[11] = el(1, 0, 0, 0, "r1,i1,w0");
+    prog[12] = el(0, 0, 0, 0, "i0,i1");
+    prog[13] = fin();
+    load_prog();
+    set_groups(2, 6, 3, 5, 3);
+    run_and_check("transparent_all_classes", SRC_UCODE);
+    begin_case("transparent_stream_by_hand");
+    begin
+      string got, want;
+      int last_read;
+      bit turn_ok;
+      clear_prog();
+      prog[0] = el(0, 0, 0, 0, "r0,w1");
+      prog[1] = el(0, 0, 0, 0, "n1,w0");
+      prog[2] = el(0, 0, 0, 0, "i0");
+      prog[3] = fin();
+      load_prog();
+      set_groups(1, 2, 1);
+      mode             = '0;
+      mode.src         = SRC_UCODE;
+      mode.transparent = 1'b1;
+      do_run();
+      // pass, kind, polarity, first, advance and operation of every access and end slot
+      got       = "";
+      last_read = -1;
+      turn_ok   = 1;
+      foreach (run_slots[i]) begin
+        tmode_e tmode;
+        op_kind_e kind;
+        tmode = run_slots[i].tmode;
+        kind  = run_slots[i].kind;
+        if (run_slots[i].clear || (kind == OP_IDLE && tmode != TM_CHECK && tmode != TM_CLOSE))
+          continue;
+        got = {got, $sformatf("%0d", tmode)};
+        case (kind)
+          OP_WRITE: got = {got, "w"};
+          OP_READ: got = {got, "r"};
+          OP_READ_NCMP: got = {got, "n"};
+          default: got = {got, "-"};
+        endcase
+        got = {got, $sformatf("%0d", run_slots[i].pol)};
+        if (run_slots[i].first) got = {got, "F"};
+        if (run_slots[i].advance) got = {got, "A"};
+        got = {got, $sformatf("%0d ", run_slots[i].tag.op)};
+        if (tmode == TM_TEST && kind == OP_WRITE && last_read >= 0 &&
+            i - last_read != int'(GAP_TB) + 1)
+          turn_ok = 0;
+        last_read = (kind == OP_READ || kind == OP_READ_NCMP) ? i : -1;
+      end
+      want = {"1r0FA0 1r0A0 ", "2r0F0 2w1A1 2r00 2w1A1 2n1F0 2w0A1 2n10 2w0A1 3-00 "};
+      check(got == want, $sformatf("stream %s, expected %s", got, want));
+      check(turn_ok, "write not G + 1 cycles after its read");
+      check(run_err == ERR_NONE && run_steps == 8, $sformatf(
+            "error %0d, steps %0d", run_err, run_steps));
+    end
+    end_case();
+
+    // Holds change nothing but the timing
+    hold_pct  = 30;
+    rng_state = 32'h7A11_0001;
+    clear_prog();
+    prog[0] = el(0, 0, 0, 0, "r0,w1,r1,w0", 1);
+    prog[1] = bgb(1 << PAT_LFSR);
+    prog[2] = el(1, 1, 0, 0, "r0,w1");
+    prog[3] = pause(5);
+    prog[4] = el(1, 1, 0, 0, "r1,w0");
+    prog[5] = bge();
+    prog[6] = fin();
+    load_prog();
+    grp_delay = 2;
+    set_groups(3, 7, 3, 4, 2, 9, 4);
+    run_and_check("transparent_hold_three_groups", SRC_UCODE);
+    hold_pct  = 0;
+    grp_delay = 0;
+
+    // Program rules, each before any slot of a test pass
+    begin
+      string names[17];
+      err_code_e codes[17];
+      names = '{"rule7_write_first", "rule7_after_idle", "rule7_over_rule8", "rule8_read_first",
+                "rule8_after_write", "rule8_ignored_read", "rule9_end", "rule9_bg_begin",
+                "rule9_bg_end", "rule9_rep_begin", "rule9_rep_end", "illegal_before_rule9",
+                "underflow_before_rule9", "rule8_second_group_pass", "rule7_builtin_set",
+                "rule7_march_cm", "rule7_checker"};
+      codes = '{ERR_T_FIRST_OP, ERR_T_FIRST_OP, ERR_T_FIRST_OP, ERR_T_READ_POL, ERR_T_READ_POL,
+                ERR_T_READ_POL, ERR_T_STATE, ERR_T_STATE, ERR_T_STATE, ERR_T_STATE, ERR_T_STATE,
+                ERR_ILLEGAL_OPCODE, ERR_STACK_UNDERFLOW, ERR_T_READ_POL, ERR_T_FIRST_OP,
+                ERR_T_FIRST_OP, ERR_T_FIRST_OP};
+      for (int c = 0; c < 17; c++) begin
+        prog_src_e src;
+        builtin_alg_e alg;
+        clear_prog();
+        src = SRC_UCODE;
+        alg = ALG_MARCH_CM;
+        case (c)
+          0: prog[0] = el(0, 0, 0, 0, "w0,r0");
+          1: prog[0] = el(0, 0, 0, 0, "i0,w1,r1");
+          2: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = el(0, 0, 0, 0, "w0,r1");
+          end
+          3: prog[0] = el(0, 0, 0, 0, "r1");
+          4: prog[0] = el(0, 0, 0, 0, "r0,w1,r0");
+          5: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = el(0, 0, 0, 0, "n0,w0");
+          end
+          6: prog[0] = el(0, 0, 0, 0, "r0,w1");
+          7: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = bgb(1);
+          end
+          8: begin
+            prog[0] = bgb(1);
+            prog[1] = el(0, 0, 0, 0, "r0,w1");
+            prog[2] = bge();
+          end
+          9: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = repb(0);
+          end
+          10: begin
+            prog[0] = repb(1);
+            prog[1] = el(0, 0, 0, 0, "r0,w1");
+            prog[2] = repe();
+          end
+          11: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = {4'h9, 44'd0};
+          end
+          12: begin
+            prog[0] = el(0, 0, 0, 0, "r0,w1");
+            prog[1] = bge();
+          end
+          13: begin
+            // the first loop iteration passes, the second enters with the wrong state
+            prog[0] = repb(1);
+            prog[1] = el(0, 0, 0, 0, "r0,w1,r1");
+            prog[2] = el(0, 0, 0, 0, "n1,w0");
+            prog[3] = el(0, 0, 0, 0, "r1,w0");
+            prog[4] = repe();
+          end
+          14: src = SRC_BUILTIN_SET;
+          15: src = SRC_BUILTIN_ONE;
+          default: begin
+            src = SRC_BUILTIN_ONE;
+            alg = ALG_CHECKER;
+          end
+        endcase
+        load_prog();
+        set_groups(2, 5, 3, 4, 2);
+        begin_case({"transparent_", names[c]});
+        run_against_model(src, alg, STEP_BUDGET_RESET);
+        check(run_err == codes[c], $sformatf("error %0d, specified %0d", run_err, codes[c]));
+        foreach (run_slots[i]) begin
+          if (run_slots[i].tmode == TM_TEST || run_slots[i].kind == OP_WRITE) begin
+            check(0, $sformatf("slot %h issued before the rule error", run_slots[i]));
+            break;
+          end
+        end
+        end_case();
+      end
+    end
+
+    // PAUSE with either state
+    clear_prog();
+    prog[0] = el(0, 0, 0, 0, "r0,w1");
+    prog[1] = pause(6);
+    prog[2] = el(1, 0, 0, 0, "r1,w0");
+    prog[3] = pause(2);
+    prog[4] = fin();
+    load_prog();
+    set_groups(1, 4, 2);
+    run_and_check("transparent_pause_either_state", SRC_UCODE);
+
+    // Built-in transparent March C-, reserved algorithms
+    set_groups(2, 24, 5, 7, 3);
+    run_and_check("transparent_builtin_march_cm", SRC_BUILTIN_ONE, ALG_TRANS_MARCH_CM);
+    begin_case("transparent_builtin_entries");
+    begin
+      int unsigned low, high;
+      low  = 64;
+      high = 0;
+      foreach (run_slots[i]) begin
+        if (run_slots[i].kind != OP_IDLE) begin
+          if (32'(run_slots[i].tag.pc) < low) low = 32'(run_slots[i].tag.pc);
+          if (32'(run_slots[i].tag.pc) > high) high = 32'(run_slots[i].tag.pc);
+        end
+      end
+      check(low == 1 && high == 5 && run_pc == 6, $sformatf(
+            "entries %0d to %0d, pc %0d", low, high, run_pc));
+      check(run_steps == 2 * 2 * 6, $sformatf("steps %0d", run_steps));
+    end
+    end_case();
+    for (int a = 5; a < 8; a++) begin
+      run_and_check($sformatf("transparent_reserved_alg_%0d", a), SRC_BUILTIN_ONE,
+                    builtin_alg_e'(a));
+      begin_case($sformatf("transparent_reserved_alg_%0d_code", a));
+      check(run_err == ERR_PC_RANGE && run_steps == 0, $sformatf("error %0d", run_err));
+      end_case();
+    end
+
+    // Step budget per pass: six instructions a pass
+    set_groups(1, 8, 3);
+    for (int b = 5; b <= 7; b++) begin
+      run_and_check($sformatf("transparent_budget_%0d", b), SRC_BUILTIN_ONE, ALG_TRANS_MARCH_CM, b);
+      begin_case($sformatf("transparent_budget_%0d_result", b));
+      check(run_err == ((b == 5) ? ERR_STEP_BUDGET : ERR_NONE), $sformatf("error %0d", run_err));
+      check(run_steps == ((b == 5) ? 5 : 12), $sformatf("steps %0d", run_steps));
+      if (b == 5) begin
+        foreach (run_slots[i]) begin
+          if (run_slots[i].tmode == TM_TEST) begin
+            check(0, "test pass slot after a budget error in the prediction pass");
+            break;
+          end
+        end
+      end
+      end_case();
+    end
+
+    // HELD ABORT
+    begin
+      int first_test, element_end[3];
+      slot_t want[$];
+      clear_prog();
+      prog[0] = el(0, 0, 0, 0, "r0,w1");
+      prog[1] = el(0, 0, 0, 0, "r1,w0");
+      prog[2] = el(1, 0, 0, 0, "r0");
+      prog[3] = fin();
+      load_prog();
+      set_groups(1, 16, 4);
+      run_and_check("held_abort_reference", SRC_UCODE);
+
+      // positions of the clean run: first test pass slot, end of each test element
+      first_test = -1;
+      foreach (run_slots[i]) begin
+        if (run_slots[i].tmode == TM_TEST) begin
+          if (first_test < 0) first_test = i;
+          if (run_slots[i].advance && run_slots[i].tag.pc <= 2) begin
+            element_end[2'(run_slots[i].tag.pc)] = i;
+          end
+        end
+      end
+
+      for (int c = 0; c < 6; c++) begin
+        int at, upto;
+        string name;
+        case (c)
+          0: begin
+            at = first_test - 20;
+            name = "prediction";
+            upto = -1;
+          end
+          1: begin
+            at = first_test + 20;
+            name = "first_element";
+            upto = 1;
+          end
+          2: begin
+            at = element_end[1] - 30;
+            name = "second_element";
+            upto = 1;
+          end
+          3: begin
+            at = element_end[2] - 5;
+            name = "last_element";
+            upto = 2;
+          end
+          4: begin
+            at = element_end[1] + 1;
+            name = "first_slot_of_last_element";
+            upto = 2;
+          end
+          default: begin
+            at = first_test + 20;
+            name = "second_abort";
+            upto = 1;
+            abort_at2 = element_end[0] + 10;
+          end
+        endcase
+        // slot run_slots[i] is built in cycle i + 1
+        abort_at = at + 1;
+        begin_case({"held_abort_", name});
+        do_run();
+        abort_at  = 0;
+        abort_at2 = 0;
+        check(run_aborted && run_err == ERR_NONE, $sformatf(
+              "error %0d, aborted %0d", run_err, run_aborted));
+        // expected: the model's slots up to the end of the element named, then the close slot
+        want.delete();
+        foreach (exp_slots[i]) begin
+          if (exp_turn[i]) continue;
+          if (exp_slots[i].tmode == TM_TEST && int'(exp_slots[i].tag.pc) > upto) break;
+          if (exp_slots[i].tmode == TM_CHECK) break;
+          want.push_back(exp_slots[i]);
+        end
+        begin
+          slot_t got[$];
+          int close_at, last_access;
+          got.delete();
+          close_at    = -1;
+          last_access = -1;
+          foreach (run_slots[i]) begin
+            slot_t s;
+            s = run_slots[i];
+            if (s.clear || s == SLOT_IDLE) continue;
+            if (s.tmode == TM_CLOSE) close_at = i;
+            if (s.kind == OP_IDLE && (s.tmode == TM_TEST || s.tmode == TM_CLOSE)) continue;
+            got.push_back(s);
+            last_access = i;
+          end
+          if (upto < 0) begin
+            check(close_at < 0, "close slot after an ABORT in the prediction pass");
+            check(last_access < at, "slot issued after the ABORT");
+            foreach (got[i]) begin
+              if (got[i].tmode != TM_PREDICT) check(0, "test pass slot after the ABORT");
+            end
+          end else begin
+            check(got == want, $sformatf("%0d slots, expected %0d", got.size(), want.size()));
+            check(close_at > last_access && close_at <= last_access + 2, $sformatf(
+                  "close slot at %0d, last access at %0d", close_at, last_access));
+            check(run_cycles >= close_at + 2 + DRAIN && run_cycles <= close_at + 4 + DRAIN,
+                  $sformatf("done %0d cycles after the close slot", run_cycles - close_at - 2));
+          end
+        end
+        end_case();
+      end
+    end
+
+    // PAUSE cut by a held ABORT
+    for (int c = 0; c < 2; c++) begin
+      int first_test, pause_end;
+      clear_prog();
+      prog[0] = el(0, 0, 0, 0, "r0,w1");
+      if (c == 0) begin
+        prog[1] = pause(100000);
+        prog[2] = el(0, 0, 0, 0, "r1,w0");
+      end else begin
+        prog[1] = el(0, 0, 0, 0, "r1,w0");
+        prog[2] = pause(100000);
+      end
+      prog[3] = el(0, 0, 0, 0, "r0");
+      prog[4] = fin();
+      load_prog();
+      set_groups(1, 16, 4);
+      mode             = '0;
+      mode.src         = SRC_UCODE;
+      mode.transparent = 1'b1;
+      begin_case((c == 0) ? "held_abort_cuts_pause_state_one" : "held_abort_in_pause_state_zero");
+      // the pause follows the test pass's first two hundred cycles
+      abort_at = 400;
+      do_run();
+      abort_at = 0;
+      first_test = -1;
+      pause_end  = -1;
+      foreach (run_slots[i]) begin
+        if (run_slots[i].tmode == TM_TEST && first_test < 0) first_test = i;
+        if (run_slots[i].tmode == TM_TEST && run_slots[i].tag.pc == 2) begin
+          if (pause_end < 0) pause_end = i;
+          check(c == 0, "element after the pause issued");
+        end
+        if (run_slots[i].tmode == TM_TEST && run_slots[i].tag.pc == 3) check(0, "last element issued");
+        if (run_slots[i].tmode == TM_CLOSE) begin
+          if (c == 1) check(i <= 400 + 2, $sformatf("close at %0d, ABORT at 399", i));
+          if (c == 0) check(i <= 400 + 3 + 16 * int'(GAP_TB + 2), $sformatf("close at %0d", i));
+        end
+      end
+      check(first_test > 0 && first_test < 200, "test pass not started in time");
+      if (c == 0) check(pause_end >= 399 && pause_end <= 399 + 3, $sformatf(
+            "element after the pause starts at %0d, ABORT at 399", pause_end));
+      check(run_aborted && run_err == ERR_NONE && run_cycles < 1000, $sformatf(
+            "aborted %0d, error %0d, %0d cycles", run_aborted, run_err, run_cycles));
+      end_case();
+    end
+
+    // Bound of a held ABORT on transparent March C-
+    begin
+      int unsigned len;
+      len = 64;
+      set_groups(1, len, 6);
+      run_and_check("held_abort_march_reference", SRC_BUILTIN_ONE, ALG_TRANS_MARCH_CM);
+      for (int unsigned at = 5 * len; at < (5 + 9 + 4 * GAP_TB) * len; at += 37) begin
+        int unsigned bound;
+        bound = 2 * (2 + GAP_TB) * len + 64;
+        abort_at = at;
+        begin_case($sformatf("held_abort_march_at_%0d", at));
+        do_run();
+        abort_at = 0;
+        check(run_aborted && run_err == ERR_NONE, "not aborted");
+        check(run_cycles - at <= bound, $sformatf(
+              "done %0d cycles after the ABORT, bound %0d", run_cycles - at, bound));
+        foreach (run_slots[i]) begin
+          if (run_slots[i].tmode == TM_CHECK) check(0, "check slot after an ABORT");
+        end
+        end_case();
+      end
+    end
+
+    // Transparent March C- cycle budget
+    begin
+      int unsigned n, limit;
+      n = 4096;
+      limit = (5 + 9 + 4 * GAP_TB) * n + 128;
+      set_groups(1, n, 12);
+      run_and_check("transparent_march_cm_4096_stream", SRC_BUILTIN_ONE, ALG_TRANS_MARCH_CM);
+      begin_case("transparent_march_cm_4096_cycles");
+      check(run_cycles <= limit, $sformatf("%0d cycles > %0d", run_cycles, limit));
+      $display("  transparent March C- N=%0d G=%0d: %0d cycles start to done (limit %0d)", n,
+               GAP_TB, run_cycles, limit);
+      end_case();
+    end
+
+    // Normal runs after transparent ones
+    trans_run = 0;
+    set_groups(1, 24, 5);
+    run_and_check("normal_alg4_entries", SRC_BUILTIN_ONE, ALG_TRANS_MARCH_CM);
+    run_and_check("normal_reserved_alg_6", SRC_BUILTIN_ONE, builtin_alg_e'(6));
+    run_and_check("normal_after_transparent", SRC_BUILTIN_SET);
 
     $display("  shortest wait from last slot to done: %0d cycles (drain %0d)", min_drain, DRAIN);
     $display("%0d passed, %0d failed", passed, failed);
