@@ -2961,8 +2961,8 @@ than 32 bits keeps one MISR per lane because an XOR fold of the lanes
 cancels an error that inverts a whole 64-bit or 128-bit word.
 
 Every signature is set to 0xFFFFFFFF by a core reset and by the clear slot
-of every run (memory runs of any mode, every instance, member or not), so a
-run that is not transparent leaves the seed. Lanes past the instance width
+of every run (memory runs of any mode, error 6 included, every instance,
+member or not), so a run that is not transparent leaves the seed. Lanes past the instance width
 read 0.
 
 Program rules
@@ -2989,7 +2989,8 @@ nothing has been written and the memory is unchanged.
    * - 9
      - s is 0 at every BG_BEGIN, BG_END, REP_BEGIN, REP_END and END.
 
-PAUSE is allowed with either value of s. The rule errors come after the
+PAUSE is allowed with either value of s. The instruction that breaks a rule
+is not executed and is not counted in ``STEPS``. The rule errors come after the
 causes listed in `Errors`_ (step budget first, stack underflow last), and an
 ELEMENT that breaks rule 7 reports 7. Since the test pass replays exactly the
 instruction stream that the prediction pass finished, with its own step
@@ -3050,7 +3051,11 @@ ABORT
   pause restores nothing. Issue then stops, the close slot (``tmode`` 4)
   goes out, and the run ends with ``aborted`` = 1 and the memory back at its
   start content. The group's signatures are not compared, so its
-  ``INST_FAIL`` bits stay 0, and later groups are not run.
+  ``INST_FAIL`` bits stay 0, and later groups are not run. ``PC`` then shows
+  the entry of the element after which the ABORT took effect, or of the
+  instruction at which it took effect at once. An ABORT accepted after the
+  last element of a test pass but before its END takes effect at once, so
+  the close slot goes out and nothing is compared.
 * **After the END of a test pass.** The ABORT acts as between groups. The
   check slot of that pass is still issued, so the group's signatures are
   compared, and the run ends with ``aborted`` = 1.
