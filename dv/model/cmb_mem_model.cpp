@@ -525,6 +525,27 @@ struct MemModel::Impl {
     return value;
   }
 
+  // Word behind a port address, spare rows and columns applied
+  Bits port_word(uint32_t addr, const RepairWord& rep) const {
+    const Route r = route(addr, rep);
+    Bits value = r.spare_row >= 0 ? spare_row[static_cast<uint32_t>(r.spare_row) * shape.colmux + r.col] : main[addr];
+    for (int k = 0; k < 2; k++)
+      if (r.col_of_bit[k] >= 0) value.set(r.col_of_bit[k], spare_col[addr].get(k));
+    return value & Bits::ones(static_cast<int>(width));
+  }
+
+  void set_port_word(uint32_t addr, const Bits& data, const RepairWord& rep) {
+    const Route r = route(addr, rep);
+    Bits columns;
+    for (int k = 0; k < 2; k++) {
+      if (r.col_of_bit[k] < 0) continue;
+      columns.set(r.col_of_bit[k], true);
+      spare_col[addr].set(k, data.get(r.col_of_bit[k]));
+    }
+    Bits& target = r.spare_row >= 0 ? spare_row[static_cast<uint32_t>(r.spare_row) * shape.colmux + r.col] : main[addr];
+    target = (target & columns) | (data & ~columns);
+  }
+
   // SEC-DED over the data bits: Hamming positions skip powers of two, plus overall parity
   Bits correct(const Bits& raw, const Bits& intended) const {
     Bits diff = (raw ^ intended) & Bits::ones(static_cast<int>(width));
@@ -614,8 +635,28 @@ void MemModel::fill_random(uint64_t seed) {
   for (auto& word : m.main) fill(word, ones);
   for (auto& word : m.spare_row) fill(word, ones);
   for (auto& word : m.spare_col) fill(word, Bits::ones(2));
-  m.shadow = m.main;
+  for (uint32_t a = 0; a < m.words; a++) m.shadow[a] = m.port_word(a, repair_);
   m.apply_forcing();
+}
+
+void MemModel::set_word(uint32_t addr, const Bits& data) {
+  Impl& m = *impl_;
+  if (addr >= m.words) return;
+  const Bits value = data & Bits::ones(static_cast<int>(m.width));
+  m.set_port_word(addr, value, repair_);
+  m.shadow[addr] = value;
+  m.apply_forcing();
+}
+
+Bits MemModel::word(uint32_t addr) const {
+  if (addr >= impl_->words) return Bits();
+  return impl_->port_word(addr, repair_);
+}
+
+Bits MemModel::corrected_word(uint32_t addr) const {
+  const Bits raw = word(addr);
+  if (!shape_.ecc || addr >= impl_->words) return raw;
+  return impl_->correct(raw, impl_->shadow[addr]);
 }
 
 static uint32_t parse_number(const std::string& token) {

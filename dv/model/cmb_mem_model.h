@@ -177,7 +177,18 @@ class MemModel {
   std::vector<std::string> faults() const;
 
   // Contents at construction are all zero, or pseudo-random for a nonzero seed.
+  // Check bits of an ECC instance match the data that the port reaches through
+  // the repair in place.
   void fill_random(uint64_t seed);
+
+  // BACKDOOR
+  // No access is counted, the clock stands still and no fault is sensitized.
+  // The word is the one that the port reaches through the repair in place, and
+  // decoder faults are ignored. set_word stores fresh check bits, and stuck cells
+  // keep their value.
+  void set_word(uint32_t addr, const Bits& data);
+  Bits word(uint32_t addr) const;            // stored data bits, no correction
+  Bits corrected_word(uint32_t addr) const;  // as a read with the ECC bypass off returns it
 
   // Value on i_mem_rdata in a cycle without valid read data.
   enum class IdleRdata { kHold, kGarbage };

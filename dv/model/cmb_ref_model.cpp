@@ -66,10 +66,54 @@ const std::vector<std::vector<uint64_t>>& builtin_algorithms() {
       a[3].push_back(element(true, false, kPow2, i, {r1, w0}));
     }
     a[3].push_back(end());
+
+    // Transparent March C-, ROM entries 1 to 6
+    a.emplace_back(a[0].begin() + 1, a[0].end());
     return a;
   }();
   return algorithms;
 }
+
+uint32_t builtin_entry(uint32_t alg) {
+  if (alg == kAlgTransMarchC) return 1;
+  uint32_t entry = 0;
+  for (uint32_t a = 0; a < alg && a < kBuiltinSetSize; a++)
+    entry += static_cast<uint32_t>(builtin_algorithms()[a].size());
+  return entry;
+}
+
+uint32_t start_refusal(uint32_t mode, bool has_diag, bool has_repair) {
+  if (!transparent_mode(mode)) return kStartErrNone;
+  if (mode_source(mode) == kModeSrcRom) return kStartErrRom;
+  if (has_diag && (mode & kModeStopBit)) return kStartErrStop;
+  if (has_repair && (mode & kModeRetestBit)) return kStartErrRetest;
+  return kStartErrNone;
+}
+
+// TRANSPARENT RUNS
+
+uint32_t tsig_lanes(const InstShape& shape) { return (std::min<uint32_t>(shape.width, 144) + 31) / 32; }
+
+TransSignature tsig_seed(const InstShape& shape) {
+  TransSignature sig{};
+  for (uint32_t k = 0; k < tsig_lanes(shape); k++) sig[k] = kTsigSeed;
+  return sig;
+}
+
+uint32_t tsig_step(uint32_t misr, uint32_t data) {
+  const bool msb = misr >> 31;
+  return ((misr << 1) ^ (msb ? kTsigPoly : 0)) ^ data;
+}
+
+uint32_t trans_gap(const std::vector<InstShape>& shapes) {
+  uint32_t read_lat = 0;
+  for (const auto& s : shapes) read_lat = std::max(read_lat, s.read_lat);
+  return read_lat + 1;
+}
+
+uint64_t trans_march_cycle_bound(uint64_t depth, uint32_t gap) { return (5 + 9 + 4 * uint64_t(gap)) * depth + 128; }
+
+uint64_t held_abort_bound(uint64_t depth, uint32_t gap) { return 2 * (2 + uint64_t(gap)) * depth + 64; }
 
 uint32_t lfsr_step(uint32_t value) {
   bool msb = value >> 31;
@@ -290,6 +334,14 @@ struct Frame {
   uint32_t iter = 0;
 };
 
+struct AbortState {
+  int64_t point = kNoAbort;
+  bool seen = false;
+  bool taken = false;
+};
+
+enum class Flow { kNext, kStop };
+
 struct GroupRun {
   const std::vector<InstShape>& shapes;
   const std::vector<MemModel*>& mems;
@@ -297,14 +349,49 @@ struct GroupRun {
   RunOutcome& out;
   const std::function<void(const FailEvent&)>& on_fail;
   std::vector<uint32_t> members;
+  uint32_t mask = 0;
   uint64_t& clock;
   uint32_t& lfsr;
+  AbortState& abort;
+  uint32_t tmode = kTmOff;
+  uint32_t gap = 0;
   uint32_t err = kErrNone;
-  uint32_t steps = 0;  // own count of the group, checked against the budget
+  uint32_t steps = 0;  // own count of the pass, checked against the budget
+  uint32_t state = 0;  // s, memory state of a transparent pass
+  std::vector<Bits> content{};  // K of each wrapper
+
+  bool transparent() const { return tmode != kTmOff; }
+  uint64_t issued() const { return out.slots + out.pause_cycles; }
+
+  // True once the ABORT has reached the sequencer
+  bool abort_arrived() {
+    if (!abort.seen && abort.point >= 0 && issued() >= static_cast<uint64_t>(abort.point)) {
+      abort.seen = true;
+      out.abort_seen_slot = issued();
+      out.abort_held = tmode == kTmTest;
+    }
+    return abort.seen;
+  }
+
+  Flow take_abort(uint32_t pc) {
+    abort.taken = true;
+    out.aborted = true;
+    out.abort_slot = issued();
+    out.abort_pc = pc;
+    return Flow::kStop;
+  }
+
+  // Instruction boundary, where a held ABORT needs s = 0 as well
+  bool abort_at_boundary() { return abort_arrived() && (tmode != kTmTest || state == 0); }
 
   void sync(uint32_t i) {
     MemModel& m = *mems[i];
     if (m.cycle() < clock) m.idle(clock - m.cycle());
+  }
+
+  void issue_slot() {
+    out.slots++;
+    clock++;
   }
 
   static uint32_t first_pattern(uint32_t mask, uint32_t from) {
@@ -327,7 +414,31 @@ struct GroupRun {
     return bg;
   }
 
-  void run_element(uint64_t instr, uint32_t pc, const Background& bg, uint32_t iter) {
+  // Program rules 7 and 8 on one element, then s after it
+  uint32_t element_rules(uint64_t instr, uint32_t& next_state) const {
+    const uint32_t last_op = (instr >> 33) & 7;
+    bool seen_access = false;
+    uint32_t s = state;
+    uint32_t code = kErrNone;
+    for (uint32_t j = 0; j <= last_op; j++) {
+      const uint32_t kind = (instr >> (3 * j + 1)) & 3;
+      const uint32_t pol = (instr >> (3 * j)) & 1;
+      if (kind == kIdle) continue;
+      if (!seen_access && kind == kWrite) return kErrTransFirstOp;
+      seen_access = true;
+      if (kind == kWrite) s = pol;
+      else if (pol != s && code == kErrNone) code = kErrTransPolarity;
+    }
+    next_state = s;
+    return code;
+  }
+
+  void step_signature(TransSignature& sig, const InstShape& shape, const Bits& value) {
+    for (uint32_t k = 0; k < tsig_lanes(shape); k++)
+      sig[k] = tsig_step(sig[k], static_cast<uint32_t>(value.field(32 * static_cast<int>(k), 32)));
+  }
+
+  Flow run_element(uint64_t instr, uint32_t pc, const Background& bg, uint32_t iter) {
     bool down = (instr >> 43) & 1;
     bool row_fast = (instr >> 42) & 1;
     uint32_t mode = (instr >> 40) & 3;
@@ -346,6 +457,7 @@ struct GroupRun {
       bool by_addr = false;
       Bits write_mask;
       Bits compare_mask;
+      Bits ones;
     };
     std::vector<Member> list;
     for (uint32_t i : members) {
@@ -369,7 +481,8 @@ struct GroupRun {
       Bits bytes;
       for (int b = 0; b < width; b++) bytes.set(b, (config.byte_mask >> (b / 8)) & 1);
       m.compare_mask = bytes;
-      m.write_mask = s.byte_write ? bytes : Bits::ones(width);
+      m.ones = Bits::ones(width);
+      m.write_mask = s.byte_write ? bytes : m.ones;
       list.push_back(std::move(m));
     }
 
@@ -382,22 +495,73 @@ struct GroupRun {
       return m.table[col * 2 + (s.rows > 1 ? (row & 1) : 0)];
     };
 
-    for (uint64_t k = 0; k < length; k++) {
+    // A prediction pass issues the compare reads only. A test pass waits G idle
+    // slots before a write that follows a read, so K holds the read data.
+    std::vector<uint32_t> gaps(last_op + 1, 0);
+    bool any_slot = false;
+    uint32_t previous = kIdle;
+    for (uint32_t j = 0; j <= last_op; j++) {
+      const uint32_t kind = (instr >> (3 * j + 1)) & 3;
+      if (tmode == kTmTest && kind == kWrite && (previous == kRead || previous == kReadNoCompare)) gaps[j] = gap;
+      if (kind != kIdle) previous = kind;
+      if (tmode != kTmPredict || kind == kRead) any_slot = true;
+    }
+
+    ElementTrace trace;
+    trace.group = mask;
+    trace.tmode = tmode;
+    trace.pc = pc;
+    trace.first_slot = issued();
+    auto finish = [&](Flow flow) {
+      if (config.trace_elements) {
+        trace.slots = issued() - trace.first_slot;
+        trace.state_after = state;
+        out.elements.push_back(trace);
+      }
+      return flow;
+    };
+
+    // Returns false when an ABORT stops issue before this slot
+    auto slot_allowed = [&]() { return !abort_arrived() || tmode == kTmTest; };
+
+    for (uint64_t k = 0; any_slot && k < length; k++) {
       for (uint32_t j = 0; j <= last_op; j++) {
         uint32_t code = (instr >> (3 * j)) & 7;
         uint32_t kind = code >> 1;
         uint32_t pol = code & 1;
+        if (tmode == kTmPredict && kind != kRead) continue;
+
+        for (uint32_t idle = 0; idle < gaps[j]; idle++) {
+          if (!slot_allowed()) return finish(take_abort(pc));
+          issue_slot();
+        }
+
         uint32_t issues = kind == kWrite ? hammer + 1 : 1;
         for (uint32_t r = 0; r < issues; r++) {
+          if (!slot_allowed()) return finish(take_abort(pc));
           for (auto& m : list) {
             if (kind == kIdle || k >= m.addr.size() || m.addr[k] < 0) continue;
             uint32_t addr = static_cast<uint32_t>(m.addr[k]);
             const InstShape& s = shapes[m.inst];
-            int width = static_cast<int>(std::min<uint32_t>(s.width, 144));
             Bits data = data_of(m, addr);
-            if (pol) data = ~data & Bits::ones(width);
             sync(m.inst);
             MemModel& mem = *mems[m.inst];
+
+            if (transparent()) {
+              const Bits flip = pol ? (~data & m.ones) : Bits();
+              if (kind == kWrite) {
+                mem.write(addr, content[m.inst] ^ flip, m.write_mask);
+                continue;
+              }
+              Bits got = mem.read(addr, false);
+              content[m.inst] = got ^ flip;
+              if (kind != kRead) continue;
+              if (tmode == kTmPredict) step_signature(out.sig_pred[m.inst], s, (got ^ flip) & m.compare_mask);
+              else step_signature(out.sig_test[m.inst], s, got & m.compare_mask);
+              continue;
+            }
+
+            if (pol) data = ~data & m.ones;
             if (kind == kWrite) {
               mem.write(addr, data, m.write_mask);
             } else {
@@ -412,11 +576,11 @@ struct GroupRun {
               if (on_fail) on_fail(event);
             }
           }
-          out.slots++;
-          clock++;
+          issue_slot();
         }
       }
     }
+    return finish(Flow::kNext);
   }
 
   void count() {
@@ -424,11 +588,40 @@ struct GroupRun {
     if (out.steps != 0xFFFFFFFFu) out.steps++;
   }
 
-  // Returns false when the run must stop (error)
+  // Rule 9 on a loop boundary or END of a prediction pass
+  bool state_broken() {
+    if (tmode != kTmPredict || state == 0) return false;
+    err = kErrTransState;
+    return true;
+  }
+
+  // PAUSE of cycles slots. An ABORT stops it at once, except one held in a test
+  // pass with s = 1, which ends the pause and lets the elements go on.
+  Flow run_pause(uint64_t cycles, uint32_t pc) {
+    if (tmode == kTmPredict) return Flow::kNext;
+    uint64_t left = cycles;
+    if (abort.seen) left = 0;
+    if (!abort.seen && abort.point >= 0) {
+      const uint64_t until = static_cast<uint64_t>(abort.point) > issued() ? abort.point - issued() : 0;
+      left = std::min(left, until);
+    }
+    clock += left;
+    out.pause_cycles += left;
+    if (left == cycles) return Flow::kNext;
+    abort_arrived();
+    if (abort_at_boundary()) return take_abort(pc);
+    return Flow::kNext;
+  }
+
+  // Returns false when the run must stop (error or ABORT)
   bool run_program(const std::vector<uint64_t>& program, bool is_store, uint32_t tag_base) {
     std::vector<Frame> stack;
     uint32_t pc = 0;
     for (;;) {
+      if (abort_at_boundary()) {
+        take_abort(tag_base + pc);
+        return false;
+      }
       if (steps == config.step_budget) {
         err = kErrStepBudget;
         return false;
@@ -441,6 +634,7 @@ struct GroupRun {
       uint32_t opcode = (instr >> 44) & 15;
       switch (opcode) {
         case kEnd:
+          if (state_broken()) return false;
           count();
           return true;
 
@@ -449,10 +643,23 @@ struct GroupRun {
             err = kErrIllegal;
             return false;
           }
+          uint32_t next_state = state;
+          if (transparent()) {
+            const uint32_t code = element_rules(instr, next_state);
+            if (tmode == kTmPredict && code != kErrNone) {
+              err = code;
+              return false;
+            }
+          }
           count();
           uint32_t iter;
           Background bg = current_bg(stack, iter);
-          run_element(instr, tag_base + pc, bg, iter);
+          state = next_state;
+          if (run_element(instr, tag_base + pc, bg, iter) == Flow::kStop) return false;
+          if (tmode == kTmTest && abort.seen && state == 0) {
+            take_abort(tag_base + pc);
+            return false;
+          }
           pc++;
           break;
         }
@@ -467,6 +674,7 @@ struct GroupRun {
             err = kErrOverflow;
             return false;
           }
+          if (state_broken()) return false;
           count();
           Frame f;
           f.bg = true;
@@ -484,6 +692,7 @@ struct GroupRun {
             err = kErrUnderflow;
             return false;
           }
+          if (state_broken()) return false;
           count();
           lfsr = lfsr_step(lfsr);
           Frame& f = stack.back();
@@ -509,6 +718,7 @@ struct GroupRun {
             err = kErrOverflow;
             return false;
           }
+          if (state_broken()) return false;
           count();
           {
             Frame f;
@@ -524,6 +734,7 @@ struct GroupRun {
             err = kErrUnderflow;
             return false;
           }
+          if (state_broken()) return false;
           count();
           if (stack.back().remaining > 0) {
             stack.back().remaining--;
@@ -536,9 +747,7 @@ struct GroupRun {
 
         case kPause: {
           count();
-          uint64_t cycles = (instr & 0xFFFFFFFFull) + 1;
-          clock += cycles;
-          out.pause_cycles += cycles;
+          if (run_pause((instr & 0xFFFFFFFFull) + 1, tag_base + pc) == Flow::kStop) return false;
           pc++;
           break;
         }
@@ -549,6 +758,18 @@ struct GroupRun {
       }
     }
   }
+
+  // One pass over the whole program source, with its own step count
+  bool run_pass(uint32_t pass, const std::vector<std::vector<uint64_t>>& programs, bool is_store,
+                const std::vector<uint32_t>& bases, uint32_t seed) {
+    tmode = pass;
+    steps = 0;
+    state = 0;
+    lfsr = seed;
+    for (size_t p = 0; p < programs.size(); p++)
+      if (!run_program(programs[p], is_store, bases[p])) return false;
+    return true;
+  }
 };
 
 }  // namespace
@@ -556,8 +777,21 @@ struct GroupRun {
 RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& mems) {
   RunOutcome out;
   uint32_t n = static_cast<uint32_t>(shapes_.size());
-  out.fail_count.assign(n, 0);
   if (mems.size() != n) throw std::invalid_argument("one memory per instance expected");
+
+  out.start_err = start_refusal(config.mode, config.has_diag, config.has_repair);
+  if (out.start_err != kStartErrNone) {
+    out.refused = true;
+    return out;
+  }
+
+  out.fail_count.assign(n, 0);
+  out.transparent = transparent_mode(config.mode);
+  out.gap = config.gap ? config.gap : trans_gap(shapes_);
+  for (const auto& s : shapes_) {
+    out.sig_pred.push_back(tsig_seed(s));
+    out.sig_test.push_back(tsig_seed(s));
+  }
 
   uint32_t all = n >= 32 ? 0xFFFFFFFFu : ((uint32_t(1) << n) - 1);
   uint32_t sel = config.inst_sel & all;
@@ -568,38 +802,76 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
     return out;
   }
 
-  uint32_t src = config.mode & 3;
-  uint32_t alg = (config.mode >> 2) & 3;
-  if (src == 3) throw std::invalid_argument("ROM test runs are outside the reference model");
+  uint32_t src = mode_source(config.mode);
+  uint32_t alg = mode_algorithm(config.mode);
+  if (src == kModeSrcRom) throw std::invalid_argument("ROM test runs are outside the reference model");
 
+  // Tag program counter of a built-in run is the ROM entry
+  const auto& rom = builtin_algorithms();
   std::vector<std::vector<uint64_t>> programs;
-  if (src == 0) programs = builtin_algorithms();
-  else if (src == 1) programs = {builtin_algorithms()[alg]};
-  else programs = {std::vector<uint64_t>(config.ucode.begin(), config.ucode.end())};
+  std::vector<uint32_t> bases;
+  if (src == kModeSrcSet) {
+    for (uint32_t a = 0; a < kBuiltinSetSize; a++) {
+      programs.push_back(rom[a]);
+      bases.push_back(builtin_entry(a));
+    }
+  } else if (src == kModeSrcBuiltin) {
+    // Reserved algorithms fetch past the built-in program
+    programs = {alg < rom.size() ? rom[alg] : std::vector<uint64_t>()};
+    bases = {alg < rom.size() ? builtin_entry(alg) : 0};
+  } else {
+    programs = {std::vector<uint64_t>(config.ucode.begin(), config.ucode.end())};
+    bases = {0};
+  }
 
   uint64_t clock = 0;
   for (auto* m : mems) clock = std::max(clock, m->cycle());
   uint32_t lfsr = kLfsrSeed;
+  AbortState abort;
+  abort.point = config.abort_after_slot;
 
-  // Tag program counter of a built-in run is the entry of the concatenated ROM
-  std::vector<uint32_t> bases;
-  for (uint32_t a = 0, base = 0; a < 4; a++) {
-    bases.push_back(base);
-    base += static_cast<uint32_t>(builtin_algorithms()[a].size());
-  }
-  if (src == 1) bases = {bases[alg]};
-  if (src == 2) bases = {0};
-
-  for (uint32_t mask : out.groups) {
-    lfsr = kLfsrSeed;
-    GroupRun g{shapes_, mems, config, out, on_fail, {}, clock, lfsr};
+  for (size_t index = 0; index < out.groups.size(); index++) {
+    const uint32_t mask = out.groups[index];
+    GroupRun g{shapes_, mems, config, out, on_fail, {}, mask, clock, lfsr, abort};
+    g.gap = out.gap;
+    g.content.assign(n, Bits());
     for (uint32_t i = 0; i < n; i++)
       if ((mask >> i) & 1) g.members.push_back(i);
-    for (size_t p = 0; p < programs.size(); p++) {
-      if (!g.run_program(programs[p], src == 2, bases[p])) break;
+
+    if (!out.transparent) {
+      g.run_pass(kTmOff, programs, src == kModeSrcStore, bases, kLfsrSeed);
+    } else {
+      PassSlots pass;
+      pass.group = mask;
+      uint64_t before = g.issued();
+      bool ok = g.run_pass(kTmPredict, programs, src == kModeSrcStore, bases, kLfsrSeed);
+      pass.predict = g.issued() - before;
+      if (ok && g.abort_arrived()) g.take_abort(bases[0]);
+      if (ok && !abort.taken) {
+        before = g.issued();
+        pass.test_started = true;
+        g.run_pass(kTmTest, programs, src == kModeSrcStore, bases, kLfsrSeed);
+        pass.test = g.issued() - before;
+        clock++;  // check or close slot
+        if (!abort.taken) {
+          pass.checked = true;
+          for (uint32_t i : g.members) {
+            if (out.sig_pred[i] == out.sig_test[i]) continue;
+            out.inst_fail |= uint32_t(1) << i;
+            if (out.fail_count[i] < 0xFFFF) out.fail_count[i]++;
+          }
+        }
+      }
+      out.passes.push_back(pass);
     }
+
     if (g.err != kErrNone) {
       out.err_code = g.err;
+      break;
+    }
+    if (abort.taken) break;
+    if (index + 1 < out.groups.size() && g.abort_arrived()) {
+      g.take_abort(bases[0]);
       break;
     }
   }

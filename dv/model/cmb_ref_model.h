@@ -31,8 +31,33 @@ enum ErrCode : uint32_t {
   kErrUnderflow = 3,
   kErrPcRange = 4,
   kErrStepBudget = 5,
-  kErrNoInstance = 6
+  kErrNoInstance = 6,
+  kErrTransFirstOp = 7,
+  kErrTransPolarity = 8,
+  kErrTransState = 9
 };
+
+// START_ERR codes of a refused START
+enum StartErr : uint32_t { kStartErrNone = 0, kStartErrStop = 0xA, kStartErrRetest = 0xB, kStartErrRom = 0xC };
+
+// MODE FIELDS
+enum ModeSource : uint32_t { kModeSrcSet = 0, kModeSrcBuiltin = 1, kModeSrcStore = 2, kModeSrcRom = 3 };
+enum BuiltinAlg : uint32_t { kAlgMarchC = 0, kAlgMarchRaw = 1, kAlgChecker = 2, kAlgAddrDec = 3, kAlgTransMarchC = 4 };
+constexpr uint32_t kModeStopBit = 1u << 11;
+constexpr uint32_t kModeRetestBit = 1u << 16;
+constexpr uint32_t kModeTransparentBit = 1u << 17;
+
+inline uint32_t mode_source(uint32_t mode) { return mode & 3; }
+inline uint32_t mode_algorithm(uint32_t mode) { return (mode >> 2) & 7; }
+inline bool transparent_mode(uint32_t mode) { return (mode >> 17) & 1; }
+inline uint32_t builtin_mode(uint32_t alg, bool transparent = false) {
+  return kModeSrcBuiltin | ((alg & 7) << 2) | (transparent ? kModeTransparentBit : 0);
+}
+constexpr uint32_t kModeTransMarchC = kModeSrcBuiltin | (kAlgTransMarchC << 2) | kModeTransparentBit;
+
+// START_ERR that a START with this MODE gets, 0 when it is accepted. MODE reads
+// stop_en as 0 without diagnostics and retest as 0 without repair.
+uint32_t start_refusal(uint32_t mode, bool has_diag = true, bool has_repair = true);
 
 struct Op {
   uint32_t kind;
@@ -48,8 +73,11 @@ uint64_t rep_end();
 uint64_t pause(uint32_t cycles);
 uint64_t end();
 
-// Built-in algorithms in ROM order (March C-, March RAW, checkerboard, address decoder)
+// Built-in algorithms by MODE.alg (March C-, March RAW, checkerboard, address
+// decoder, transparent March C-). The built-in set runs the first four.
 const std::vector<std::vector<uint64_t>>& builtin_algorithms();
+uint32_t builtin_entry(uint32_t alg);  // ROM entry of the first instruction
+constexpr uint32_t kBuiltinSetSize = 4;
 
 constexpr uint32_t kLfsrSeed = 0xACE12468u;
 constexpr uint32_t kLfsrTaps = 0x00400007u;  // x^32 + x^22 + x^2 + x + 1, shifted left
@@ -68,7 +96,29 @@ struct Background {
 };
 Bits background(const InstShape& shape, const Background& bg, uint32_t addr);
 
+// TRANSPARENT RUNS
+constexpr uint32_t kTsigLanes = 5;
+constexpr uint32_t kTsigSeed = 0xFFFFFFFFu;
+constexpr uint32_t kTsigPoly = 0x04C11DB7u;
+using TransSignature = std::array<uint32_t, kTsigLanes>;
+
+enum TransMode : uint32_t { kTmOff = 0, kTmPredict = 1, kTmTest = 2, kTmCheck = 3, kTmClose = 4 };
+
+uint32_t tsig_lanes(const InstShape& shape);  // ceil(width / 32)
+TransSignature tsig_seed(const InstShape& shape);  // seed in the lanes of the width, 0 past it
+uint32_t tsig_step(uint32_t misr, uint32_t data);
+
+// G, idle slots between a read and the write after it at one address in a test pass
+uint32_t trans_gap(const std::vector<InstShape>& shapes);
+
+// RUN_CYCLES bound of transparent March C- on a group whose deepest instance has
+// depth words, and the bound from an accepted ABORT in a test pass to done
+uint64_t trans_march_cycle_bound(uint64_t depth, uint32_t gap);
+uint64_t held_abort_bound(uint64_t depth, uint32_t gap);
+
 // RUN
+constexpr int64_t kNoAbort = -1;
+
 struct RunConfig {
   uint32_t mode = 0;  // MODE register
   uint32_t inst_sel = 0xFFFFFFFF;
@@ -76,6 +126,16 @@ struct RunConfig {
   uint32_t toggle_budget = 0xFFFF;
   uint32_t byte_mask = 0x3FFFF;
   std::array<uint64_t, 64> ucode{};
+  bool has_diag = true;    // stop_en reads 0 without it
+  bool has_repair = true;  // retest reads 0 without it
+  uint32_t gap = 0;        // G of the build, 0 takes trans_gap() of the model's shapes
+
+  // The ABORT reaches the sequencer once this many slots of the run have been
+  // issued (pause and turnaround slots included). In a test pass it is held
+  // until s is 0, in every other place issue stops at once. A point past the
+  // last slot is never seen.
+  int64_t abort_after_slot = kNoAbort;
+  bool trace_elements = false;  // fill RunOutcome::elements
 };
 
 struct FailEvent {
@@ -131,6 +191,25 @@ LogPrediction predict_log(const std::vector<FailRecord>& fails, uint32_t mode);
 // Records that the log holds at stop k, counted from 0
 std::vector<FailRecord> records_at_stop(const std::vector<FailRecord>& fails, uint32_t mode, uint32_t stop);
 
+// Slots that one group issued in each pass, pause and turnaround slots
+// included, the check or close slot not
+struct PassSlots {
+  uint32_t group = 0;  // member mask
+  uint64_t predict = 0;
+  uint64_t test = 0;
+  bool test_started = false;
+  bool checked = false;  // the check slot went out
+};
+
+struct ElementTrace {
+  uint32_t group = 0;  // member mask
+  uint32_t tmode = kTmOff;
+  uint32_t pc = 0;     // tag program counter
+  uint64_t first_slot = 0;  // slots of the run issued before it
+  uint64_t slots = 0;
+  uint32_t state_after = 0;  // s after the element
+};
+
 struct RunOutcome {
   uint32_t inst_fail = 0;
   std::vector<uint32_t> fail_count;
@@ -142,6 +221,26 @@ struct RunOutcome {
   uint64_t pause_cycles = 0;
   std::vector<FailRecord> fails;  // every failing read, slot order then instance order
   LogPrediction log;              // from MODE.stop_en and MODE.stop_n
+
+  // START refused for its MODE, nothing else changed
+  bool refused = false;
+  uint32_t start_err = 0;
+
+  // ABORT
+  bool aborted = false;
+  bool abort_held = false;      // it arrived in a test pass and waited for s = 0
+  uint64_t abort_seen_slot = 0;  // slots issued when it reached the sequencer
+  uint64_t abort_slot = 0;       // slots issued when issue stopped
+  uint32_t abort_pc = 0;         // tag program counter of the last instruction executed
+
+  // TRANSPARENT RUN
+  bool transparent = false;
+  uint32_t gap = 0;  // G used
+  std::vector<TransSignature> sig_pred;  // SIG_PRED[i] after the run, every instance of the build
+  std::vector<TransSignature> sig_test;  // SIG_TEST[i]
+  std::vector<PassSlots> passes;    // groups that started, in run order
+  std::vector<ElementTrace> elements;
+  uint64_t total_slots() const { return slots + pause_cycles; }
 };
 
 class RefModel {

@@ -40,6 +40,12 @@ constexpr uint32_t kRegUcodeHi = 0x00C;
 constexpr uint32_t kRegSteps = 0x011;
 constexpr uint32_t kRegFailCount = 0x020;
 constexpr uint32_t kRegLogRecords = 0x100;
+constexpr uint32_t kRegByteMask = 0x013;
+constexpr uint32_t kRegStartErr = 0x014;
+constexpr uint32_t kRegTransBase = 0x200;
+constexpr uint32_t kTransWords = 16;
+constexpr uint32_t kTransSigTest = 8;
+constexpr uint32_t kTransState = 15;
 constexpr uint32_t kLogRecordWords = 8;
 constexpr uint32_t kCtrlResume = 1u << 2;
 constexpr uint32_t kStatusFuseBusy = 18;
@@ -916,6 +922,7 @@ bool Harness::start(const RunSpec& spec) {
   bool error = reg_write(kRegInstSel, spec.inst_sel & all_inst_mask());
   error |= reg_write(kRegToggleBudget, spec.toggle_budget);
   error |= reg_write(kRegStepBudget, spec.step_budget);
+  if (spec.byte_mask >= 0) error |= reg_write(kRegByteMask, static_cast<uint32_t>(spec.byte_mask));
   error |= reg_write(kRegMode, spec.mode);
   error |= reg_write(kRegCtrl, 1u);
   return error;
@@ -944,6 +951,54 @@ std::array<uint32_t, 8> Harness::read_log_record(Master via, uint32_t record, ui
 }
 
 RegResult Harness::resume(Master via) { return reg(via, true, kRegCtrl, kCtrlResume); }
+
+// TRANSPARENT RUNS
+
+TransWords Harness::read_trans_words(Master via, int inst) {
+  TransWords words;
+  const uint32_t base = kRegTransBase + kTransWords * static_cast<uint32_t>(inst);
+  auto read = [&](uint32_t addr) {
+    const RegResult result = reg(via, false, addr);
+    words.error |= !result.ok();
+    return result.rdata;
+  };
+  for (uint32_t k = 0; k < kTsigLanes; ++k) words.pred[k] = read(base + k);
+  for (uint32_t k = 0; k < kTsigLanes; ++k) words.test[k] = read(base + kTransSigTest + k);
+  words.tstate = read(base + kTransState);
+  return words;
+}
+
+RegResult Harness::clear_content_lost(Master via, int inst) {
+  return reg(via, true, kRegTransBase + kTransWords * static_cast<uint32_t>(inst) + kTransState, 1u);
+}
+
+uint32_t Harness::start_err() { return reg_read(kRegStartErr); }
+
+// MEMORY CONTENT
+
+Harness::Content Harness::content(int inst) const {
+  const MemModel& memory = *mems_.at(inst);
+  Content words(size_t(1) << memory.shape().aw());
+  for (uint32_t a = 0; a < words.size(); ++a)
+    if (memory.shape().in_range(a)) words[a] = memory.word(a);
+  return words;
+}
+
+Harness::Content Harness::corrected_content(int inst) const {
+  const MemModel& memory = *mems_.at(inst);
+  Content words(size_t(1) << memory.shape().aw());
+  for (uint32_t a = 0; a < words.size(); ++a)
+    if (memory.shape().in_range(a)) words[a] = memory.corrected_word(a);
+  return words;
+}
+
+void Harness::load_content(int inst, const Content& words) {
+  MemModel& memory = *mems_.at(inst);
+  for (uint32_t a = 0; a < words.size(); ++a)
+    if (memory.shape().in_range(a)) memory.set_word(a, words[a]);
+}
+
+void Harness::fill_content(int inst, uint64_t seed) { mems_.at(inst)->fill_random(seed); }
 
 RunResult Harness::wait_done(uint64_t timeout_cycles, uint64_t start_cycle) {
   // STATUS.done is sticky, so give the accepted START a few cycles to clear it

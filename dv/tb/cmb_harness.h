@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "cmb_mem_model.h"
+#include "cmb_ref_model.h"
 
 class Vcmb_tb_top;
 class VerilatedContext;
@@ -43,6 +44,7 @@ struct RunSpec {
   uint32_t step_budget = 0x00100000;
   uint32_t toggle_budget = 0xFFFF;
   uint64_t timeout_cycles = 20000000;  // i_clk cycles after START
+  int64_t byte_mask = -1;              // BYTE_MASK, written when not negative
 };
 
 struct RunResult {
@@ -55,6 +57,16 @@ struct RunResult {
   uint32_t inst_fail = 0;      // INST_FAIL register
   uint64_t wall_cycles = 0;    // i_clk cycles from START acknowledge to o_done
   std::vector<uint32_t> fail_count;  // FAIL_COUNT[i] for every instance of the build
+  bool aborted() const { return (status >> 5) & 1; }
+};
+
+// TRANSPARENT RUN WORDS OF ONE INSTANCE
+struct TransWords {
+  TransSignature pred{};  // SIG_PRED lanes 0 to 4
+  TransSignature test{};  // SIG_TEST lanes 0 to 4
+  uint32_t tstate = 0;    // TSTATE
+  bool error = false;     // any read refused
+  bool content_lost() const { return tstate & 1; }
 };
 
 // MEMORY PORT SEEN AT ONE I_CLK EDGE
@@ -332,6 +344,21 @@ class Harness {
                                           bool* error = nullptr);
   RegResult resume(Master via);  // CTRL.RESUME
 
+  // TRANSPARENT RUNS
+  TransWords read_trans_words(Master via, int inst);
+  TransWords read_trans_words(int inst) { return read_trans_words(master, inst); }
+  RegResult clear_content_lost(Master via, int inst);  // writes 1 to TSTATE[inst] bit 0
+  uint32_t start_err();                                // START_ERR
+
+  // MEMORY CONTENT
+  // Words of a behavioral memory by packed address (2^aw of them, 0 out of
+  // range), set or read without an access, so the port sees nothing.
+  using Content = std::vector<DataWord>;
+  Content content(int inst) const;
+  Content corrected_content(int inst) const;  // as reads with the ECC bypass off return it
+  void load_content(int inst, const Content& words);
+  void fill_content(int inst, uint64_t seed);
+
   // CONFIGURATION of the compiled build
   int num_inst() const { return static_cast<int>(shapes_.size()); }
   const InstShape& shape(int i) const { return shapes_.at(i); }
@@ -342,6 +369,8 @@ class Harness {
   bool has_diag() const { return options_ & 2; }
   bool has_rom() const { return options_ & 4; }
   bool has_apb() const { return options_ & 8; }
+  bool has_transparent() const { return options_ & 16; }
+  uint32_t trans_gap() const { return cmb::trans_gap(shapes_); }  // G
   uint32_t all_inst_mask() const;
 
   // PINS

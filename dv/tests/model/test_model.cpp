@@ -313,7 +313,8 @@ static void test_edge() {
 // ROM image and address example of the interface specification
 static void test_rom_image() {
   std::vector<uint64_t> rom;
-  for (const auto& a : builtin_algorithms()) rom.insert(rom.end(), a.begin(), a.end());
+  for (uint32_t alg = 0; alg < kBuiltinSetSize; alg++)
+    rom.insert(rom.end(), builtin_algorithms()[alg].begin(), builtin_algorithms()[alg].end());
   check(rom.size() == 55, "ROM has 55 entries");
   const std::vector<std::pair<int, uint64_t>> words = {
       {0, 0x100000000000ull},  {1, 0x10020000000Aull},  {2, 0x100200000003ull},  {3, 0x18020000000Aull},

@@ -406,7 +406,7 @@ std::vector<RomElement> rom_elements(const InstShape& shape, uint32_t src, uint3
   std::vector<RomElement> elements;
   const auto& algorithms = builtin_algorithms();
   uint32_t entry = 0;
-  for (uint32_t a = 0; a < algorithms.size(); ++a) {
+  for (uint32_t a = 0; a < kBuiltinSetSize; ++a) {
     uint32_t depth = 0;
     for (const uint64_t word : algorithms[a]) {
       const uint32_t opcode = static_cast<uint32_t>(word >> 44) & 0xF;
@@ -443,7 +443,7 @@ RomSpan rom_span(uint32_t src, uint32_t alg) {
   const auto& algorithms = builtin_algorithms();
   RomSpan span{0, 0};
   uint32_t entry = 0;
-  for (uint32_t a = 0; a < algorithms.size(); ++a) {
+  for (uint32_t a = 0; a < kBuiltinSetSize; ++a) {
     const bool selected = src == kSrcSet || a == alg;
     if (selected && (src != kSrcSet || a == 0)) span.first = entry;
     uint32_t depth = 0;
