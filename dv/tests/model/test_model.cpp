@@ -458,6 +458,358 @@ static void test_groups() {
   check(groups.size() == 1 && groups[0] == 0x3F && heavy == 0, "one group under a large budget");
 }
 
+// TRANSPARENT RUNS
+
+struct Bench {
+  std::vector<InstShape> shapes;
+  std::vector<MemModel> mems;
+  std::vector<std::vector<Bits>> start;
+
+  explicit Bench(std::vector<InstShape> list, uint64_t seed = 1) : shapes(std::move(list)) {
+    for (size_t i = 0; i < shapes.size(); i++) {
+      mems.emplace_back(shapes[i]);
+      mems.back().fill_random(seed * 131 + i + 1);
+    }
+    start = contents(true);
+  }
+
+  std::vector<std::vector<Bits>> contents(bool corrected) const {
+    std::vector<std::vector<Bits>> all;
+    for (const auto& m : mems) {
+      std::vector<Bits> words;
+      for (uint32_t a = 0; a < (1u << m.shape().aw()); a++)
+        words.push_back(m.shape().in_range(a) ? (corrected ? m.corrected_word(a) : m.word(a)) : Bits());
+      all.push_back(words);
+    }
+    return all;
+  }
+
+  bool restored() const { return contents(true) == start; }
+
+  uint64_t writes() const {
+    uint64_t total = 0;
+    for (const auto& m : mems) total += m.writes();
+    return total;
+  }
+
+  RunOutcome run(RunConfig config) {
+    std::vector<MemModel*> pointers;
+    for (auto& m : mems) pointers.push_back(&m);
+    return RefModel(shapes).run(config, pointers);
+  }
+};
+
+static RunConfig trans_config(uint32_t mode = kModeTransMarchC) {
+  RunConfig config;
+  config.mode = mode;
+  return config;
+}
+
+static RunConfig trans_program(const std::vector<uint64_t>& program) {
+  RunConfig config = trans_config(kModeSrcStore | kModeTransparentBit);
+  for (size_t k = 0; k < program.size(); k++) config.ucode[k] = program[k];
+  return config;
+}
+
+static bool signatures_equal(const RunOutcome& out, uint32_t inst) {
+  return out.sig_pred.size() > inst && out.sig_pred[inst] == out.sig_test[inst];
+}
+
+static void test_trans_march(const std::string& root) {
+  const auto shapes = load_cfg_pkg(root + "/rtl/cfg/default/cmb_cfg_pkg.sv");
+  for (uint64_t seed = 1; seed <= 3; seed++) {
+    Bench bench(shapes, seed);
+    const RunOutcome out = bench.run(trans_config());
+    const std::string name = "transparent March C- seed " + std::to_string(seed);
+    check(out.err_code == kErrNone && !out.aborted && out.inst_fail == 0, name + " passes");
+    check(bench.restored(), name + " restores every word");
+    bool equal = true;
+    for (uint32_t i = 0; i < shapes.size(); i++) equal = equal && signatures_equal(out, i);
+    check(equal, name + " signatures equal");
+    check(out.gap == 4 && out.steps == 12 * out.groups.size() && out.fails.empty(), name + " gap, steps, no log");
+
+    bool slots_ok = out.passes.size() == out.groups.size();
+    for (const auto& pass : out.passes) {
+      uint64_t depth = 0;
+      for (uint32_t i = 0; i < shapes.size(); i++)
+        if ((pass.group >> i) & 1) depth = std::max<uint64_t>(depth, shapes[i].depth);
+      slots_ok = slots_ok && pass.checked && pass.predict == 5 * depth && pass.test == (9 + 4 * out.gap) * depth;
+    }
+    check(slots_ok, name + " slots of each pass");
+  }
+
+  // Cycle budget of a 4,096-word instance
+  Bench big({make_shape(1, 512, 8, 32, 3)});
+  const RunOutcome out = big.run(trans_config());
+  check(out.inst_fail == 0 && big.restored(), "4,096 words restored");
+  check(out.total_slots() + 2 <= trans_march_cycle_bound(4096, 4) && trans_march_cycle_bound(4096, 4) == 123008,
+        "4,096 words within the cycle budget");
+
+  // Lanes and seeds
+  const InstShape narrow = make_shape(1, 8, 1, 8), wide = make_shape(1, 8, 1, 144);
+  check(tsig_lanes(narrow) == 1 && tsig_lanes(wide) == 5 && tsig_lanes(make_shape(1, 8, 1, 33)) == 2, "lane count");
+  check(tsig_seed(narrow)[0] == kTsigSeed && tsig_seed(narrow)[1] == 0 && tsig_seed(wide)[4] == kTsigSeed,
+        "signature seed within the width");
+  Bench plain({narrow});
+  const RunOutcome normal = plain.run(trans_config(kModeMarchC));
+  check(!normal.transparent && normal.sig_pred[0] == tsig_seed(narrow) && normal.sig_test[0] == tsig_seed(narrow),
+        "a run that is not transparent leaves the seed");
+  check(trans_gap({narrow, make_shape(1, 8, 1, 8, 3)}) == 4 && trans_gap({narrow}) == 2, "G of a build");
+  check(held_abort_bound(640, 4) == 7744, "held ABORT bound");
+
+  // Prediction signature worked out by hand: reads of c, ~c, c, ~c and c
+  InstShape odd = make_shape(1, 6, 1, 40);
+  Bench hand({odd}, 9);
+  RunConfig config = trans_config();
+  config.byte_mask = 0x1D;
+  const RunOutcome got = hand.run(config);
+  Bits keep;
+  for (int b = 0; b < 40; b++) keep.set(b, (0x1D >> (b / 8)) & 1);
+  TransSignature sig = tsig_seed(odd);
+  const bool downs[5] = {false, false, true, true, false};
+  for (int e = 0; e < 5; e++) {
+    const bool down = downs[e];
+    for (uint32_t k = 0; k < 6; k++) {
+      Bits value = hand.start[0][down ? 5 - k : k];
+      if (e % 2) value = ~value & Bits::ones(40);
+      value = value & keep;
+      for (int lane = 0; lane < 2; lane++) sig[lane] = tsig_step(sig[lane], static_cast<uint32_t>(value.field(32 * lane, 32)));
+    }
+  }
+  check(got.sig_pred[0] == sig && got.sig_test[0] == sig && got.inst_fail == 0, "signature by hand, byte mask 0x1D");
+}
+
+static void test_trans_faults() {
+  const InstShape s = make_shape(1, 16, 2, 32);
+  const std::vector<std::string> faults = {"<x/0> 5:3", "<x/1> 17:31", "<^/0> 9:0", "<v/1> 30:12", "AF alias 4 7"};
+  for (const auto& fault : faults) {
+    // Stuck-at faults hide in the cells whose start content matches, so try several
+    bool caught = false;
+    for (uint64_t seed = 1; seed <= 4 && !caught; seed++) {
+      Bench bench({s}, seed);
+      bench.mems[0].add_fault(fault);
+      const RunOutcome out = bench.run(trans_config());
+      caught = out.inst_fail == 1 && out.fail_count[0] == 1 && !signatures_equal(out, 0);
+    }
+    check(caught, "transparent March C- detects " + fault);
+  }
+
+  // TR-4: addresses 5 and 6 reach cell 6 of a 64-bit word, inverting both lanes
+  const InstShape wide = make_shape(1, 8, 1, 64);
+  Bench bench({wide}, 3);
+  bench.mems[0].add_fault("AF alias 5 6");
+  const RunOutcome out = bench.run(trans_config());
+  const uint32_t fold_pred = out.sig_pred[0][0] ^ out.sig_pred[0][1];
+  const uint32_t fold_test = out.sig_test[0][0] ^ out.sig_test[0][1];
+  check(out.inst_fail == 1 && out.sig_pred[0][0] != out.sig_test[0][0] && out.sig_pred[0][1] != out.sig_test[0][1],
+        "TR-4 aliased word caught in both lanes");
+  check(fold_pred == fold_test, "TR-4 a folded signature would miss it");
+
+  // TR-5: byte 0 left out of the mask on a byte write instance
+  InstShape bytes = make_shape(1, 8, 2, 32);
+  bytes.byte_write = true;
+  for (bool byte_write : {true, false}) {
+    bytes.byte_write = byte_write;
+    Bench masked({bytes}, 5);
+    RunConfig config = trans_config();
+    config.byte_mask = 0x3FFFE;
+    const RunOutcome result = masked.run(config);
+    const std::string name = byte_write ? "TR-5 byte write" : "TR-5 full write";
+    check(result.inst_fail == 0 && signatures_equal(result, 0) && masked.restored(), name + " passes and restores");
+  }
+  bytes.byte_write = true;
+  Bench stuck({bytes}, 5);
+  stuck.mems[0].add_fault("<x/1> 3:2");
+  stuck.mems[0].add_fault("<x/0> 3:3");
+  RunConfig config = trans_config();
+  config.byte_mask = 0x3FFFE;
+  check(stuck.run(config).inst_fail == 0, "TR-5 faults in a masked byte are not compared");
+
+  // ECC: a single-bit fault is corrected, the corrected word is restored
+  const InstShape ecc = make_shape(1, 8, 2, 72, 2, true);
+  Bench corrected({ecc}, 7);
+  corrected.mems[0].add_fault("<x/1> 6:40");
+  corrected.mems[0].add_fault("<x/0> 6:41");
+  const RunOutcome ecc_out = corrected.run(trans_config());
+  check(ecc_out.inst_fail == 0 && corrected.restored(), "ECC single-bit fault corrected and not detected");
+  bool clean = true;
+  for (uint32_t a = 0; a < 16; a++) clean = clean && corrected.mems[0].word(a) == corrected.mems[0].corrected_word(a);
+  check(!clean, "ECC stuck cells still differ in the raw word");
+  Bench double_error({ecc}, 7);
+  double_error.mems[0].add_fault("<x/1> 6:40");
+  double_error.mems[0].add_fault("<x/1> 6:44");
+  bool caught = false;
+  for (uint64_t seed = 1; seed <= 4 && !caught; seed++) {
+    Bench bench({ecc}, seed);
+    bench.mems[0].add_fault("<x/1> 6:40");
+    bench.mems[0].add_fault("<x/0> 6:44");
+    caught = bench.run(trans_config()).inst_fail == 1;
+  }
+  check(caught, "ECC double-bit fault detected");
+}
+
+static void test_trans_rules() {
+  const InstShape s = make_shape(1, 8, 2, 16);
+  const Op w0{kWrite, 0}, w1{kWrite, 1}, r0{kRead, 0}, r1{kRead, 1}, x0{kReadNoCompare, 0}, idle{kIdle, 0};
+  auto up = [](const std::vector<Op>& ops) { return element(false, false, kLinear, 0, ops); };
+  struct Case {
+    std::string name;
+    std::vector<uint64_t> program;
+    uint32_t err;
+  };
+  const std::vector<Case> cases = {
+      {"rule 7 write first", {up({w0}), end()}, kErrTransFirstOp},
+      {"rule 7 after idle", {up({idle, w1, r1}), end()}, kErrTransFirstOp},
+      {"rule 7 in the second element", {up({r0, w1}), up({r1, w0}), up({w1}), end()}, kErrTransFirstOp},
+      {"rule 8 read polarity", {up({r1, w0}), end()}, kErrTransPolarity},
+      {"rule 8 read after write", {up({r0, w1, r0}), end()}, kErrTransPolarity},
+      {"rule 8 ignored read", {up({r0, w1}), up({x0}), end()}, kErrTransPolarity},
+      {"rule 9 at END", {up({r0, w1}), end()}, kErrTransState},
+      {"rule 9 at REP_BEGIN", {up({r0, w1}), rep_begin(1), up({r1, w0}), rep_end(), end()}, kErrTransState},
+      {"rule 9 at BG_END", {bg_begin(1u << kChecker), up({r0, w1}), bg_end(), end()}, kErrTransState},
+      {"illegal before rule 9", {up({r0, w1}), bg_begin(0), end()}, kErrIllegal},
+      {"underflow before rule 9", {up({r0, w1}), rep_end(), end()}, kErrUnderflow},
+      {"illegal mode before rule 7", {element(false, false, 3, 0, {w0}), end()}, kErrIllegal},
+      {"idle element passes", {up({idle, idle}), up({r0, w1, r1, w0}), end()}, kErrNone},
+      {"pause with s = 1", {up({r0, w1}), pause(10), up({r1, w0}), end()}, kErrNone},
+  };
+  for (const auto& c : cases) {
+    Bench bench({s, make_shape(1, 4, 1, 8)}, 2);
+    const RunOutcome out = bench.run(trans_program(c.program));
+    check(out.err_code == c.err, c.name + " error code");
+    if (c.err != kErrNone)
+      check(bench.writes() == 0 && bench.restored() && out.passes.size() == 1 && !out.passes[0].test_started,
+            c.name + " leaves the memory untouched");
+    else
+      check(bench.restored() && out.inst_fail == 0, c.name + " restores");
+  }
+
+  // Step budget comes first
+  Bench budget({s});
+  RunConfig config = trans_program({up({r0, w1}), end()});
+  config.step_budget = 1;
+  check(budget.run(config).err_code == kErrStepBudget, "step budget before rule 9");
+  config.step_budget = 2;
+  check(budget.run(trans_program({up({r0, w1, r1, w0}), end()})).steps == 4, "STEPS of both passes");
+
+  // Built-ins other than transparent March C-
+  for (uint32_t alg = 0; alg < 4; alg++) {
+    Bench bench({s});
+    const RunOutcome out = bench.run(trans_config(builtin_mode(alg, true)));
+    check(out.err_code == kErrTransFirstOp && bench.writes() == 0, "algorithm " + std::to_string(alg) + " error 7");
+  }
+  Bench set({s});
+  check(set.run(trans_config(kModeSrcSet | kModeTransparentBit)).err_code == kErrTransFirstOp, "built-in set error 7");
+  for (uint32_t alg = 5; alg < 8; alg++) {
+    Bench bench({s});
+    check(bench.run(trans_config(builtin_mode(alg, true))).err_code == kErrPcRange &&
+              bench.run(trans_config(builtin_mode(alg))).err_code == kErrPcRange,
+          "reserved algorithm " + std::to_string(alg) + " error 4");
+  }
+  Bench normal({s});
+  const RunOutcome entries = normal.run(trans_config(builtin_mode(kAlgTransMarchC)));
+  check(entries.err_code == kErrNone && builtin_entry(kAlgTransMarchC) == 1 && builtin_algorithms()[4].size() == 6,
+        "algorithm 4 without the transparent bit runs entries 1 to 6");
+
+  // Test pass turnaround: G idle slots before a write after a read, after the idle ops
+  Bench gap({s, make_shape(1, 8, 1, 8, 3)});
+  const RunOutcome timed = gap.run(trans_program({up({r0, idle, w1, w1}), up({r1, w0}), end()}));
+  check(timed.gap == 4 && timed.passes.size() == 1 && timed.passes[0].predict == 2 * 16 &&
+            timed.passes[0].test == (4 + 4) * 16 + (2 + 4) * 16,
+        "turnaround slots of the test pass");
+
+  // START refusals
+  check(start_refusal(kModeSrcRom | kModeTransparentBit | kModeStopBit) == kStartErrRom, "ROM run refused first");
+  check(start_refusal(kModeTransMarchC | kModeStopBit | kModeRetestBit) == kStartErrStop, "stop mode refused");
+  check(start_refusal(kModeTransMarchC | kModeRetestBit) == kStartErrRetest, "retest refused");
+  check(start_refusal(kModeTransMarchC | kModeStopBit | kModeRetestBit, false, false) == kStartErrNone,
+        "fields that read 0 refuse nothing");
+  check(start_refusal(kModeMarchC | kModeStopBit) == kStartErrNone, "normal stop mode accepted");
+  Bench refused({s});
+  const RunOutcome none = refused.run(trans_config(kModeTransMarchC | kModeStopBit));
+  check(none.refused && none.start_err == kStartErrStop && refused.writes() == 0 && none.sig_pred.empty(),
+        "refused START runs nothing");
+}
+
+static void test_trans_abort() {
+  const InstShape a = make_shape(1, 16, 2, 32), b = make_shape(1, 5, 2, 16, 2);
+  const uint32_t g = trans_gap({a, b});
+  const uint64_t length = 32;
+  const uint64_t predict = 5 * length, span = (2 + g) * length;  // slots of one test element
+
+  // In the prediction pass and between the passes, at once
+  for (uint64_t point : {uint64_t(0), uint64_t(7), predict - 1, predict}) {
+    Bench bench({a, b});
+    RunConfig config = trans_config();
+    config.abort_after_slot = static_cast<int64_t>(point);
+    const RunOutcome out = bench.run(config);
+    check(out.aborted && !out.abort_held && out.abort_slot == point && bench.writes() == 0 && out.inst_fail == 0 &&
+              out.err_code == kErrNone,
+          "ABORT at slot " + std::to_string(point) + " stops at once");
+  }
+
+  // In the test pass, held until the element that returns s to 0 ends
+  for (uint64_t offset = 1; offset < 4 * span + length; offset += 37) {
+    Bench bench({a, b});
+    RunConfig config = trans_config();
+    config.abort_after_slot = static_cast<int64_t>(predict + offset);
+    config.trace_elements = true;
+    const RunOutcome out = bench.run(config);
+    const uint64_t index = offset / span;  // element in which it arrived
+    const uint64_t stop = index < 4 ? (index | 1) + 1 : 5;
+    const std::string name = "held ABORT at test slot " + std::to_string(offset);
+    check(out.aborted && out.abort_held && out.inst_fail == 0 && bench.restored(), name + " restores");
+    check(out.abort_slot == predict + std::min<uint64_t>(stop, 4) * span + (stop == 5 ? length : 0) &&
+              out.abort_pc == stop,
+          name + " ends after element " + std::to_string(stop));
+    check(out.abort_slot - out.abort_seen_slot <= held_abort_bound(length, g), name + " within the bound");
+    check(!out.passes.empty() && !out.passes[0].checked, name + " not checked");
+  }
+
+  // A PAUSE ends at once while an ABORT is held with s = 1
+  const Op r0{kRead, 0}, r1{kRead, 1}, w0{kWrite, 0}, w1{kWrite, 1};
+  const std::vector<uint64_t> paused = {element(false, false, kLinear, 0, {r0, w1}), pause(999),
+                                        element(false, false, kLinear, 0, {r1, w0}), pause(999), end()};
+  const uint64_t predict_two = 2 * length;
+  Bench bench({a, b});
+  RunConfig config = trans_program(paused);
+  config.abort_after_slot = static_cast<int64_t>(predict_two + span + 10);
+  RunOutcome out = bench.run(config);
+  check(out.aborted && out.abort_held && out.abort_slot == predict_two + 2 * span + 10 && bench.restored() &&
+            out.pause_cycles == 10,
+        "held ABORT cuts a pause with s = 1");
+  Bench second({a, b});
+  config.abort_after_slot = static_cast<int64_t>(predict_two + 2 * span + 1010);
+  out = second.run(config);
+  check(out.aborted && out.abort_slot == predict_two + 2 * span + 1010 && out.pause_cycles == 1010 &&
+            second.restored(),
+        "ABORT in a pause with s = 0 stops at once");
+
+  // ABORT meets a rule error
+  Bench rule({a});
+  RunConfig broken = trans_program({element(false, false, kLinear, 0, {w0}), end()});
+  broken.abort_after_slot = 0;
+  out = rule.run(broken);
+  check(out.aborted && out.err_code == kErrNone, "ABORT wins over a rule error");
+
+  // Between groups: the first group is checked, the second never starts its test pass
+  InstShape heavy = a;
+  heavy.weight = 10;
+  Bench groups({heavy, heavy});
+  groups.mems[1].add_fault("<x/1> 3:3");
+  RunConfig split = trans_config();
+  split.toggle_budget = 10;
+  const RunOutcome full = groups.run(split);
+  Bench again({heavy, heavy});
+  again.mems[0].add_fault("<x/0> 2:1");
+  again.mems[0].add_fault("<x/1> 2:2");
+  split.abort_after_slot = static_cast<int64_t>(full.passes[0].predict + full.passes[0].test + 3);
+  out = again.run(split);
+  check(full.groups.size() == 2 && out.aborted && !out.abort_held && out.passes.size() == 2 &&
+            out.passes[0].checked && !out.passes[1].test_started && out.inst_fail == 1,
+        "ABORT in the second group keeps the first group's check");
+}
+
 // BACKGROUNDS
 
 static void test_backgrounds() {
@@ -572,6 +924,15 @@ int main(int argc, char** argv) {
   test_backgrounds();
   test_syntax();
   test_case_file(root + "/dv/tests/cases/faults.txt");
+  try {
+    test_trans_march(root);
+  } catch (const std::exception& e) {
+    std::printf("FAIL transparent March C-: %s\n", e.what());
+    failed++;
+  }
+  test_trans_faults();
+  test_trans_rules();
+  test_trans_abort();
   try {
     test_cfg_reader(root);
   } catch (const std::exception& e) {
