@@ -779,14 +779,15 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
   uint32_t n = static_cast<uint32_t>(shapes_.size());
   if (mems.size() != n) throw std::invalid_argument("one memory per instance expected");
 
-  out.start_err = start_refusal(config.mode, config.has_diag, config.has_repair);
+  const uint32_t mode = config.has_transparent ? config.mode : config.mode & ~kModeTransparentBit;
+  out.start_err = start_refusal(mode, config.has_diag, config.has_repair);
   if (out.start_err != kStartErrNone) {
     out.refused = true;
     return out;
   }
 
   out.fail_count.assign(n, 0);
-  out.transparent = transparent_mode(config.mode);
+  out.transparent = transparent_mode(mode);
   out.gap = config.gap ? config.gap : trans_gap(shapes_);
   for (const auto& s : shapes_) {
     out.sig_pred.push_back(tsig_seed(s));
@@ -830,8 +831,7 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
   AbortState abort;
   abort.point = config.abort_after_slot;
 
-  for (size_t index = 0; index < out.groups.size(); index++) {
-    const uint32_t mask = out.groups[index];
+  for (uint32_t mask : out.groups) {
     GroupRun g{shapes_, mems, config, out, on_fail, {}, mask, clock, lfsr, abort};
     g.gap = out.gap;
     g.content.assign(n, Bits());
@@ -846,8 +846,7 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
       uint64_t before = g.issued();
       bool ok = g.run_pass(kTmPredict, programs, src == kModeSrcStore, bases, kLfsrSeed);
       pass.predict = g.issued() - before;
-      if (ok && g.abort_arrived()) g.take_abort(bases[0]);
-      if (ok && !abort.taken) {
+      if (ok) {
         before = g.issued();
         pass.test_started = true;
         g.run_pass(kTmTest, programs, src == kModeSrcStore, bases, kLfsrSeed);
@@ -870,10 +869,6 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
       break;
     }
     if (abort.taken) break;
-    if (index + 1 < out.groups.size() && g.abort_arrived()) {
-      g.take_abort(bases[0]);
-      break;
-    }
   }
   for (auto* m : mems)
     if (m->cycle() < clock) m->idle(clock - m->cycle());

@@ -128,6 +128,7 @@ struct RunConfig {
   std::array<uint64_t, 64> ucode{};
   bool has_diag = true;    // stop_en reads 0 without it
   bool has_repair = true;  // retest reads 0 without it
+  bool has_transparent = true;  // MODE.transparent reads 0 without it
   uint32_t gap = 0;        // G of the build, 0 takes trans_gap() of the model's shapes
 
   // The ABORT reaches the sequencer once this many slots of the run have been

@@ -962,8 +962,8 @@ TransWords Harness::read_trans_words(Master via, int inst) {
     words.error |= !result.ok();
     return result.rdata;
   };
-  for (uint32_t k = 0; k < kTsigLanes; ++k) words.pred[k] = read(base + k);
-  for (uint32_t k = 0; k < kTsigLanes; ++k) words.test[k] = read(base + kTransSigTest + k);
+  for (uint32_t k = 0; k < words.pred.size(); ++k) words.pred[k] = read(base + k);
+  for (uint32_t k = 0; k < words.test.size(); ++k) words.test[k] = read(base + kTransSigTest + k);
   words.tstate = read(base + kTransState);
   return words;
 }
@@ -973,6 +973,12 @@ RegResult Harness::clear_content_lost(Master via, int inst) {
 }
 
 uint32_t Harness::start_err() { return reg_read(kRegStartErr); }
+
+uint32_t Harness::trans_gap() const {
+  uint32_t read_lat = 0;
+  for (const InstShape& shape : shapes_) read_lat = std::max(read_lat, shape.read_lat);
+  return read_lat + 1;
+}
 
 // MEMORY CONTENT
 

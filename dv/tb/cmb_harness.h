@@ -11,7 +11,6 @@
 #include <vector>
 
 #include "cmb_mem_model.h"
-#include "cmb_ref_model.h"
 
 class Vcmb_tb_top;
 class VerilatedContext;
@@ -62,8 +61,8 @@ struct RunResult {
 
 // TRANSPARENT RUN WORDS OF ONE INSTANCE
 struct TransWords {
-  TransSignature pred{};  // SIG_PRED lanes 0 to 4
-  TransSignature test{};  // SIG_TEST lanes 0 to 4
+  std::array<uint32_t, 5> pred{};  // SIG_PRED lanes 0 to 4
+  std::array<uint32_t, 5> test{};  // SIG_TEST lanes 0 to 4
   uint32_t tstate = 0;    // TSTATE
   bool error = false;     // any read refused
   bool content_lost() const { return tstate & 1; }
@@ -370,7 +369,7 @@ class Harness {
   bool has_rom() const { return options_ & 4; }
   bool has_apb() const { return options_ & 8; }
   bool has_transparent() const { return options_ & 16; }
-  uint32_t trans_gap() const { return cmb::trans_gap(shapes_); }  // G
+  uint32_t trans_gap() const;  // G, the largest read latency plus one
   uint32_t all_inst_mask() const;
 
   // PINS

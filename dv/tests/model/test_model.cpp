@@ -711,6 +711,13 @@ static void test_trans_rules() {
   check(entries.err_code == kErrNone && builtin_entry(kAlgTransMarchC) == 1 && builtin_algorithms()[4].size() == 6,
         "algorithm 4 without the transparent bit runs entries 1 to 6");
 
+  Bench lean({s});
+  RunConfig without = trans_config();
+  without.has_transparent = false;
+  const RunOutcome plain = lean.run(without);
+  check(!plain.transparent && plain.passes.empty() && plain.err_code == kErrNone && lean.writes() == 4 * 16,
+        "without the option the transparent bit reads 0");
+
   // Test pass turnaround: G idle slots before a write after a read, after the idle ops
   Bench gap({s, make_shape(1, 8, 1, 8, 3)});
   const RunOutcome timed = gap.run(trans_program({up({r0, idle, w1, w1}), up({r1, w0}), end()}));
