@@ -93,6 +93,20 @@ failing bits, tag and background in slot order, then instance order) with the
 log registers in count and stop mode. Cycle counts are not predicted. They
 are measured against the targets.
 
+For a transparent run the model executes both passes of every group. The
+prediction pass issues the compare reads only and checks program rules 7 to
+9 before anything is written. The test pass issues the whole program with G
+idle slots before each write that follows a read. Every instance keeps its
+content register and one MISR per lane for each pass, with the byte mask
+applied, and ECC instances are read with the bypass off. The model predicts
+both signatures, ``INST_FAIL`` and ``FAIL_COUNT`` from the check, ``STEPS``
+of both passes and the slots of each pass. An ABORT can be placed after any
+number of issued slots. The model applies the held-ABORT rule to it and
+reports where the ABORT took effect.
+
+The memory model also sets and reads a word without an access. The tests use
+this to load start content and to check that a transparent run restores it.
+
 ``dv/model/cmb_ra_model.cpp`` holds an exhaustive repairability check written
 from first principles and a model of the specified analysis that predicts the
 verdict and the repair word. ``dv/model/cmb_fuse_image.cpp`` is an
@@ -170,7 +184,10 @@ Suites
    * - test-model
      - the reference model and memory models alone: fault detection by each
        algorithm, address sequences visiting every in-range address once,
-       the ROM words and the address-sequence table of the specification
+       the ROM words and the address-sequence table of the specification,
+       and transparent runs (content restored from random start content,
+       signatures worked out by hand, detection, TR-4, TR-5, ECC, program
+       rules, START refusals and held ABORT)
      - none
    * - test-top
      - the top-level tests below
