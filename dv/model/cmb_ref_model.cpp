@@ -780,8 +780,9 @@ RunOutcome RefModel::run(const RunConfig& config, const std::vector<MemModel*>& 
   if (mems.size() != n) throw std::invalid_argument("one memory per instance expected");
 
   const uint32_t mode = config.has_transparent ? config.mode : config.mode & ~kModeTransparentBit;
-  out.start_err = start_refusal(mode, config.has_diag, config.has_repair);
-  if (out.start_err != kStartErrNone) {
+  const bool rom_missing = mode_source(mode) == kModeSrcRom && !config.has_rom;
+  out.start_err = rom_missing ? kStartErrNone : start_refusal(mode, config.has_diag, config.has_repair);
+  if (out.start_err != kStartErrNone || rom_missing) {
     out.refused = true;
     return out;
   }

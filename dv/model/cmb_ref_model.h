@@ -129,6 +129,7 @@ struct RunConfig {
   bool has_diag = true;    // stop_en reads 0 without it
   bool has_repair = true;  // retest reads 0 without it
   bool has_transparent = true;  // MODE.transparent reads 0 without it
+  bool has_rom = true;          // without it a ROM run is refused and START_ERR kept
   uint32_t gap = 0;        // G of the build, 0 takes trans_gap() of the model's shapes
 
   // The ABORT reaches the sequencer once this many slots of the run have been
@@ -225,7 +226,7 @@ struct RunOutcome {
 
   // START refused for its MODE, nothing else changed
   bool refused = false;
-  uint32_t start_err = 0;
+  uint32_t start_err = 0;  // kStartErrNone when START_ERR keeps its value
 
   // ABORT
   bool aborted = false;

@@ -736,6 +736,10 @@ static void test_trans_rules() {
   const RunOutcome none = refused.run(trans_config(kModeTransMarchC | kModeStopBit));
   check(none.refused && none.start_err == kStartErrStop && refused.writes() == 0 && none.sig_pred.empty(),
         "refused START runs nothing");
+  RunConfig rom = trans_config(kModeSrcRom | kModeTransparentBit);
+  rom.has_rom = false;
+  const RunOutcome kept = refused.run(rom);
+  check(kept.refused && kept.start_err == kStartErrNone, "ROM run without the option keeps START_ERR");
 }
 
 static void test_trans_abort() {
