@@ -126,11 +126,11 @@ struct RunConfig {
   uint32_t toggle_budget = 0xFFFF;
   uint32_t byte_mask = 0x3FFFF;
   std::array<uint64_t, 64> ucode{};
-  bool has_diag = true;    // stop_en reads 0 without it
-  bool has_repair = true;  // retest reads 0 without it
+  bool has_diag = true;         // stop_en reads 0 without it
+  bool has_repair = true;       // retest reads 0 without it
   bool has_transparent = true;  // MODE.transparent reads 0 without it
   bool has_rom = true;          // without it a ROM run is refused and START_ERR kept
-  uint32_t gap = 0;        // G of the build, 0 takes trans_gap() of the model's shapes
+  uint32_t gap = 0;             // G of the build, 0 takes trans_gap() of the model's shapes
 
   // The ABORT reaches the sequencer once this many slots of the run have been
   // issued (pause and turnaround slots included). In a test pass it is held
@@ -206,7 +206,7 @@ struct PassSlots {
 struct ElementTrace {
   uint32_t group = 0;  // member mask
   uint32_t tmode = kTmOff;
-  uint32_t pc = 0;     // tag program counter
+  uint32_t pc = 0;          // tag program counter
   uint64_t first_slot = 0;  // slots of the run issued before it
   uint64_t slots = 0;
   uint32_t state_after = 0;  // s after the element
@@ -220,7 +220,7 @@ struct RunOutcome {
   uint32_t overweight = 0;
   std::vector<uint32_t> groups;  // member masks in run order
   uint64_t slots = 0;            // slots issued, idle ones included
-  uint64_t pause_cycles = 0;
+  uint64_t pause_cycles = 0;     // pause slots, not in slots
   std::vector<FailRecord> fails;  // every failing read, slot order then instance order
   LogPrediction log;              // from MODE.stop_en and MODE.stop_n
 
@@ -230,17 +230,17 @@ struct RunOutcome {
 
   // ABORT
   bool aborted = false;
-  bool abort_held = false;      // it arrived in a test pass and waited for s = 0
+  bool abort_held = false;       // it arrived in a test pass and waited for s = 0
   uint64_t abort_seen_slot = 0;  // slots issued when it reached the sequencer
   uint64_t abort_slot = 0;       // slots issued when issue stopped
-  uint32_t abort_pc = 0;         // tag program counter of the last instruction executed
+  uint32_t abort_pc = 0;         // entry at which issue stopped, for a held ABORT the element it waited for
 
   // TRANSPARENT RUN
   bool transparent = false;
-  uint32_t gap = 0;  // G used
+  uint32_t gap = 0;                      // G used
   std::vector<TransSignature> sig_pred;  // SIG_PRED[i] after the run, every instance of the build
   std::vector<TransSignature> sig_test;  // SIG_TEST[i]
-  std::vector<PassSlots> passes;    // groups that started, in run order
+  std::vector<PassSlots> passes;         // groups that started, in run order
   std::vector<ElementTrace> elements;
   uint64_t total_slots() const { return slots + pause_cycles; }
 };

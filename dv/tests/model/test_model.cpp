@@ -573,7 +573,8 @@ static void test_trans_march(const std::string& root) {
       Bits value = hand.start[0][down ? 5 - k : k];
       if (e % 2) value = ~value & Bits::ones(40);
       value = value & keep;
-      for (int lane = 0; lane < 2; lane++) sig[lane] = tsig_step(sig[lane], static_cast<uint32_t>(value.field(32 * lane, 32)));
+      for (int lane = 0; lane < 2; lane++)
+        sig[lane] = tsig_step(sig[lane], static_cast<uint32_t>(value.field(32 * lane, 32)));
     }
   }
   check(got.sig_pred[0] == sig && got.sig_test[0] == sig && got.inst_fail == 0, "signature by hand, byte mask 0x1D");
@@ -628,23 +629,22 @@ static void test_trans_faults() {
   // ECC: a single-bit fault is corrected, the corrected word is restored
   const InstShape ecc = make_shape(1, 8, 2, 72, 2, true);
   Bench corrected({ecc}, 7);
+  corrected.mems[0].set_word(6, Bits());
   corrected.mems[0].add_fault("<x/1> 6:40");
-  corrected.mems[0].add_fault("<x/0> 6:41");
+  corrected.start = corrected.contents(true);
   const RunOutcome ecc_out = corrected.run(trans_config());
-  check(ecc_out.inst_fail == 0 && corrected.restored(), "ECC single-bit fault corrected and not detected");
-  bool clean = true;
-  for (uint32_t a = 0; a < 16; a++) clean = clean && corrected.mems[0].word(a) == corrected.mems[0].corrected_word(a);
-  check(!clean, "ECC stuck cells still differ in the raw word");
+  check(ecc_out.inst_fail == 0 && corrected.restored() && !corrected.start[0][6].any(),
+        "ECC single-bit fault corrected and not detected");
+  check(corrected.mems[0].word(6).get(40), "ECC stuck cell still set in the raw word");
+
+  // Two stuck cells that both differ from c make an uncorrectable word
   Bench double_error({ecc}, 7);
+  Bits start;
+  start.set(44, true);
+  double_error.mems[0].set_word(6, start);
   double_error.mems[0].add_fault("<x/1> 6:40");
-  double_error.mems[0].add_fault("<x/1> 6:44");
-  bool caught = false;
-  for (uint64_t seed = 1; seed <= 4 && !caught; seed++) {
-    Bench bench({ecc}, seed);
-    bench.mems[0].add_fault("<x/1> 6:40");
-    bench.mems[0].add_fault("<x/0> 6:44");
-    caught = bench.run(trans_config()).inst_fail == 1;
-  }
+  double_error.mems[0].add_fault("<x/0> 6:44");
+  const bool caught = double_error.run(trans_config()).inst_fail == 1;
   check(caught, "ECC double-bit fault detected");
 }
 
@@ -807,7 +807,6 @@ static void test_trans_abort() {
   InstShape heavy = a;
   heavy.weight = 10;
   Bench groups({heavy, heavy});
-  groups.mems[1].add_fault("<x/1> 3:3");
   RunConfig split = trans_config();
   split.toggle_budget = 10;
   const RunOutcome full = groups.run(split);
