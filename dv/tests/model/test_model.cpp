@@ -580,6 +580,88 @@ static void test_trans_march(const std::string& root) {
   check(got.sig_pred[0] == sig && got.sig_test[0] == sig && got.inst_fail == 0, "signature by hand, byte mask 0x1D");
 }
 
+// Random programs that keep the rules restore every word and pass
+static void test_trans_programs() {
+  std::vector<InstShape> shapes = {make_shape(1, 13, 2, 20, 1), make_shape(2, 6, 4, 72, 3, true),
+                                   make_shape(1, 16, 1, 144, 2), make_shape(1, 5, 2, 32, 1)};
+  shapes[3].byte_write = true;
+  shapes[1].col_map[1] = 3;
+  shapes[1].col_map[3] = 1;
+  for (int b = 0; b < 72; b++) shapes[1].bit_map[b] = static_cast<uint8_t>(b ^ 1);
+  uint64_t state = 0x5EED;
+  auto random = [&state](uint32_t range) {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return static_cast<uint32_t>(state % range);
+  };
+
+  int runs = 0, looped = 0;
+  for (int trial = 0; trial < 40; trial++) {
+    // Pairs of elements that invert and restore, under optional loops
+    std::vector<uint64_t> program;
+    uint32_t depth = 0;
+    while (program.size() < 50) {
+      const uint32_t choice = random(8);
+      if (choice == 0 && depth < 2) {
+        program.push_back(bg_begin(1u << random(8), random(3)));
+        depth++;
+        continue;
+      }
+      if (choice == 1 && depth < 2) {
+        program.push_back(rep_begin(random(2)));
+        depth++;
+        continue;
+      }
+      if (choice == 2) program.push_back(pause(random(20)));
+      const uint32_t mode = random(3);
+      const bool down = random(2), row_fast = random(2);
+      const uint32_t pow_bit = random(8), hammer = random(3);
+      std::vector<Op> first = {{kRead, 0}}, second;
+      if (random(2)) first.push_back({kIdle, 0});
+      if (random(2)) first.push_back({kReadNoCompare, 0});
+      first.push_back({kWrite, 1});
+      if (random(2)) first.push_back({kRead, 1});
+      second = {{kReadNoCompare, 1}, {kWrite, 0}, {kWrite, 0}, {kRead, 0}};
+      program.push_back(element(down, row_fast, mode, pow_bit, first, hammer));
+      if (random(2)) program.push_back(pause(random(20)));
+      program.push_back(element(random(2), random(2), random(3), random(8), second, random(2)));
+    }
+    while (depth > 0) {
+      // Close loops in reverse order of opening
+      uint32_t level = 0;
+      for (size_t k = program.size(); k-- > 0;) {
+        const uint32_t opcode = (program[k] >> 44) & 15;
+        if (opcode == kBgEnd || opcode == kRepEnd) level++;
+        if (opcode == kBgBegin || opcode == kRepBegin) {
+          if (level == 0) {
+            program.push_back(opcode == kBgBegin ? bg_end() : rep_end());
+            break;
+          }
+          level--;
+        }
+      }
+      depth--;
+    }
+    program.push_back(end());
+    if (program.size() > 64) continue;
+    runs++;
+    for (uint64_t word : program) looped += ((word >> 44) & 15) == kBgBegin || ((word >> 44) & 15) == kRepBegin;
+
+    Bench bench(shapes, trial + 11);
+    RunConfig config = trans_program(program);
+    config.byte_mask = random(2) ? 0x3FFFF : random(0x40000);
+    const RunOutcome out = bench.run(config);
+    bool equal = true;
+    for (uint32_t i = 0; i < shapes.size(); i++) equal = equal && signatures_equal(out, i);
+    const std::string name = "random transparent program " + std::to_string(trial);
+    check(out.err_code == kErrNone && out.inst_fail == 0 && equal, name + " passes");
+    check(bench.restored(), name + " restores");
+  }
+  check(runs >= 30 && looped >= 20, "random transparent programs run " + std::to_string(runs) + ", loops " +
+                                        std::to_string(looped));
+}
+
 static void test_trans_faults() {
   const InstShape s = make_shape(1, 16, 2, 32);
   const std::vector<std::string> faults = {"<x/0> 5:3", "<x/1> 17:31", "<^/0> 9:0", "<v/1> 30:12", "AF alias 4 7"};
@@ -940,6 +1022,7 @@ int main(int argc, char** argv) {
     std::printf("FAIL transparent March C-: %s\n", e.what());
     failed++;
   }
+  test_trans_programs();
   test_trans_faults();
   test_trans_rules();
   test_trans_abort();
