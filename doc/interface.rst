@@ -3398,9 +3398,14 @@ outcome. "Busy" means ``STATUS.busy``.
        or ``TOGGLE_BUDGET`` write is accepted
      - Accepted. The run uses the new values and waits for the group.
    * - ABORT while busy and not stopped
-     - Issue stops at once, slots in flight complete, pending fail records are
-       discarded, then ``done`` = 1 and ``aborted`` = 1. The next START runs
-       like the first run after reset, with the same results and
+     - Issue stops at once. For an ABORT served in cycle s, and so accepted
+       in s + 3, the slot that leaves the sequencer in cycle s + 3 is the
+       last one issued, and no slot leaves in s + 4 or later. That slot
+       completes like the slots in flight, so its access is made on
+       ``o_mem_*`` in cycle s + 3 + ``FABRIC_LAT`` + 6 - ``read_lat`` and its
+       fails count in ``FAIL_COUNT`` and ``INST_FAIL``. Pending fail records
+       are discarded, then ``done`` = 1 and ``aborted`` = 1. The next START
+       runs like the first run after reset, with the same results and
        ``RUN_CYCLES``.
    * - ABORT while stopped
      - As above. Records already in the log stay readable until the next

@@ -74,10 +74,6 @@ Mutants
 Limits of the specification
 ===========================
 
-* The ABORT row of "Requests that meet" says that issue stops at once, but
-  not whether the slot that leaves the sequencer in the cycle in which the
-  ABORT is accepted is still issued. The sweeps of test-harden accept either
-  reading, as long as every cycle of one sweep keeps to the same one.
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
   search for the commit constant reads it), and FUSE_STATUS flags the segment

@@ -723,7 +723,8 @@ Suites of the option units
        ABORT in every cycle from the last slot of group {3} to two cycles
        after the first slot of group {6}, and an APB ABORT in every cycle
        from the last slot of group {6} to two cycles after done. Each run
-       must issue exactly the slots up to the ABORT, end aborted no later
+       must issue exactly the slots up to the one that leaves the sequencer
+       in the cycle in which the ABORT is accepted, end aborted no later
        than a plain run with ``RA_STATUS.valid`` at 0, keep the verdicts of
        groups that ended, and show no compare of a later group. A group must
        read its verdict exactly when the ABORT was accepted in or after the
@@ -743,9 +744,9 @@ Suites of the option units
        every cycle it can reach, also with ``MODE.retest``, and a ROM run
        with ``ROM_SEL`` = 0 leaves the ROM registers as they were.
 
-       The specification does not say whether the slot that leaves the
-       sequencer in the cycle in which an ABORT is accepted is still issued.
-       Either reading passes, but a sweep must keep to one of them.
+       Each of the three ABORT sweeps must reach at least one cycle in which
+       a slot leaves the sequencer as the ABORT is accepted, so the issue of
+       that slot is checked in all of them.
      - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with

@@ -968,31 +968,6 @@ uint32_t accesses_before(const std::vector<uint64_t>& cycles, uint64_t slot_lag,
                                              [&](uint64_t access) { return access < cycle + slot_lag; }));
 }
 
-// Last slot issued after an ABORT. "Issue stops at once" leaves open whether the
-// slot leaving the sequencer in the accepted cycle itself still goes, so either
-// reading passes, but one sweep must keep to one of them.
-struct IssueCut {
-  int lag = -1;  // slots before the accepted cycle plus lag are issued, -1 while not yet seen
-
-  // Checks the accesses seen, where want[k] counts the slots before the accepted cycle plus k
-  bool match(size_t seen, const std::array<uint32_t, 2>& want) {
-    if (want[0] == want[1]) return seen == want[0];
-    for (int k = 0; k < 2; ++k) {
-      if (seen != want[k]) continue;
-      if (lag >= 0 && lag != k) return false;
-      lag = k;
-      return true;
-    }
-    return false;
-  }
-
-  uint64_t end(uint64_t accepted) const { return accepted + (lag < 0 ? 0 : lag); }
-};
-
-std::array<uint32_t, 2> issued_counts(const std::vector<uint64_t>& cycles, uint64_t slot_lag, uint64_t cycle) {
-  return {accesses_before(cycles, slot_lag, cycle), accesses_before(cycles, slot_lag, cycle + 1)};
-}
-
 // Registers read after a run
 struct RunEnd {
   uint32_t status = 0;
@@ -1236,10 +1211,11 @@ Window group_window(RunBench& bench, const Reference& ref, int ending, int next)
 
 // The run has three groups, and an ABORT from one host is accepted in every cycle
 // from the last slot of group {3} to two cycles past the first slot of group {6}.
-// Slots up to the ABORT are issued and complete, none later. Group {2} keeps its
-// verdict. Group {3} is sealed exactly when the ABORT is accepted in or after the
-// cycle e in which its drain ends, and reads "not run" otherwise. Group {6} reads
-// "not run" and has no compare, and RA_STATUS.valid stays 0.
+// Slots up to the one that leaves the sequencer in the accepted cycle are issued and
+// complete, none later. Group {2} keeps its verdict. Group {3} is sealed exactly when
+// the ABORT is accepted in or after the cycle e in which its drain ends, and reads
+// "not run" otherwise. Group {6} reads "not run" and has no compare, and
+// RA_STATUS.valid stays 0.
 //
 // Groups {3} and {6} both end with one failing read in their last slot and nothing
 // held, so their drains take equally long. The e of group {6} is two cycles before
@@ -1266,7 +1242,7 @@ void abort_group_change(Master via) {
 
   std::string sealed_trail;
   std::string group_trail;
-  IssueCut cut;
+  bool cut_seen = false;  // a slot left the sequencer in the accepted cycle
   bool next_group_seen = false;
   for (uint64_t offset = w.last_slot - 1; offset <= w.first_next + 2; ++offset) {
     arm(h, case_bound(100000));
@@ -1300,14 +1276,15 @@ void abort_group_change(Master via) {
     check(end.run_cycles == done - accepted, "%s: RUN_CYCLES %u, done at START + %llu", label.c_str(), end.run_cycles,
           static_cast<unsigned long long>(done - accepted));
 
-    // Slots issued up to the ABORT only
+    // Slots issued up to the accepted cycle only
     for (const int i : insts) {
-      const std::array<uint32_t, 2> want = issued_counts(ref.accesses[i], slot_lag(bench, i) + ref.accepted, offset);
-      check(cut.match(t.accesses[i].size(), want),
-            "%s: %zu accesses of instance %d, %u slots before the ABORT, %u up to it, %s so far", label.c_str(),
-            t.accesses[i].size(), i, want[0], want[1], cut.lag < 0 ? "neither" : (cut.lag ? "up to" : "before"));
+      const uint64_t lag = slot_lag(bench, i) + ref.accepted;
+      const uint32_t want = accesses_before(ref.accesses[i], lag, offset + 1);
+      check(t.accesses[i].size() == want, "%s: %zu accesses of instance %d, %u slots up to the accepted cycle",
+            label.c_str(), t.accesses[i].size(), i, want);
+      cut_seen |= want != accesses_before(ref.accesses[i], lag, offset);
     }
-    const bool last_issued = cut.end(offset) > w.last_slot;
+    const bool last_issued = offset >= w.last_slot;
     const uint32_t fail_middle = last_issued ? 1 : 0;
     check(end.fail_count[GroupSetup::kFirst] == 1 && end.fail_count[GroupSetup::kMiddle] == fail_middle &&
               end.fail_count[GroupSetup::kLast] == 0,
@@ -1318,7 +1295,7 @@ void abort_group_change(Master via) {
     check(end.inst_fail == inst_fail, "%s: INST_FAIL 0x%x, expected 0x%x", label.c_str(), end.inst_fail, inst_fail);
 
     // Groups and verdicts
-    const bool next_started = cut.end(offset) > w.first_next;
+    const bool next_started = offset >= w.first_next;
     check(verdict_of(end.verdicts, GroupSetup::kFirst) == kVerdictRepairable, "%s: verdict of instance 2 is %u",
           label.c_str(), verdict_of(end.verdicts, GroupSetup::kFirst));
     check(verdict_of(end.verdicts, GroupSetup::kLast) == kVerdictNotRun, "%s: verdict of instance 6 is %u",
@@ -1338,9 +1315,9 @@ void abort_group_change(Master via) {
     sealed_trail += sealed ? 's' : '.';
     group_trail += in_next ? '6' : '3';
   }
-  note("%s ABORT from START + %llu: group {3} sealed %s, GROUP %s, the slot of the accepted cycle %s",
-       master_name(via), static_cast<unsigned long long>(w.last_slot - 1), sealed_trail.c_str(), group_trail.c_str(),
-       cut.lag == 1 ? "issued" : "not issued");
+  check(cut_seen, "%s ABORT: no slot left the sequencer in an accepted cycle", master_name(via));
+  note("%s ABORT from START + %llu: group {3} sealed %s, GROUP %s", master_name(via),
+       static_cast<unsigned long long>(w.last_slot - 1), sealed_trail.c_str(), group_trail.c_str());
 
   // A later run is a plain run again
   const Reference again = reference_run(bench, setup);
@@ -1374,7 +1351,7 @@ void test_abort_run_end() {
 
   const uint64_t drained = run_cycles - 2;  // e of group {6}
   std::string trail;
-  IssueCut cut;
+  bool cut_seen = false;  // a slot left the sequencer in the accepted cycle
   for (uint64_t offset = w.last_slot - 1; offset <= run_cycles + 2; ++offset) {
     arm(h, case_bound(100000));
     const std::string label = "APB ABORT at START + " + std::to_string(offset);
@@ -1396,12 +1373,13 @@ void test_abort_run_end() {
     check(end.run_cycles == done, "%s: RUN_CYCLES %u, done at START + %llu", label.c_str(), end.run_cycles,
           static_cast<unsigned long long>(done));
     check((end.irq & (kIrqDone | kIrqError)) == kIrqDone, "%s: IRQ_STATUS 0x%x", label.c_str(), end.irq);
-    const std::array<uint32_t, 2> want_last =
-        issued_counts(ref.accesses[GroupSetup::kLast], slot_lag(bench, GroupSetup::kLast) + ref.accepted, offset);
-    check(cut.match(t.accesses[GroupSetup::kLast].size(), want_last),
-          "%s: %zu accesses of instance 6, %u slots before the ABORT, %u up to it", label.c_str(),
-          t.accesses[GroupSetup::kLast].size(), want_last[0], want_last[1]);
-    const bool last_issued = cut.end(offset) > w.last_slot;
+    const uint64_t lag = slot_lag(bench, GroupSetup::kLast) + ref.accepted;
+    const uint32_t want_last = accesses_before(ref.accesses[GroupSetup::kLast], lag, offset + 1);
+    check(t.accesses[GroupSetup::kLast].size() == want_last,
+          "%s: %zu accesses of instance 6, %u slots up to the accepted cycle", label.c_str(),
+          t.accesses[GroupSetup::kLast].size(), want_last);
+    cut_seen |= want_last != accesses_before(ref.accesses[GroupSetup::kLast], lag, offset);
+    const bool last_issued = offset >= w.last_slot;
     check(done != 0 && (aborted ? done <= run_cycles : done == run_cycles), "%s: done at START + %llu, %llu without ABORT",
           label.c_str(), static_cast<unsigned long long>(done), static_cast<unsigned long long>(run_cycles));
     check(end.fail_count[GroupSetup::kLast] == (last_issued ? 1u : 0u), "%s: FAIL_COUNT[6] %u", label.c_str(),
@@ -1419,8 +1397,9 @@ void test_abort_run_end() {
     const bool sealed = last == kVerdictRepairable;
     trail += aborted ? (sealed ? 's' : '.') : 'c';
   }
-  note("APB ABORT from START + %llu: %s (. not sealed, s sealed, c complete), the slot of the accepted cycle %s",
-       static_cast<unsigned long long>(w.last_slot - 1), trail.c_str(), cut.lag == 1 ? "issued" : "not issued");
+  check(cut_seen, "APB ABORT: no slot left the sequencer in an accepted cycle");
+  note("APB ABORT from START + %llu: %s (. not sealed, s sealed, c complete)",
+       static_cast<unsigned long long>(w.last_slot - 1), trail.c_str());
 }
 
 // START FROM THE OTHER HOST AROUND DONE
