@@ -43,13 +43,7 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* The replay cases of test-diag-max and test-diag-replay-* bound the extra
-  cycles of a stopped run at its end by the records the straight run counted
-  after the last stop plus ``FABRIC_LAT``. The upper bound assumes the
-  stopped run is not behind the straight one at its last stop, and the lower
-  bound of 0 holds in every case run but is not derived from the
-  specification. The looser bound that the specification allows in every
-  case is ``LOG_OVERFLOW`` + ``FABRIC_LAT``.
+
 Mutants
 =======
 

@@ -435,8 +435,20 @@ Suites of the option units
        TAP or APB. The concatenated records must equal the model's fail
        list, the straight run must log the first 16 and count the rest, the
        sum of FAIL_COUNT must equal LOG_TOTAL plus LOG_OVERFLOW, and
-       RUN_CYCLES less the stopped time must equal the straight run's. The
-       ``replay_max`` case of test-diag-max runs 50 more maps.
+       RUN_CYCLES less the stopped time and a tail at the end must equal the
+       straight run's. The ``replay_max`` case of test-diag-max runs 50 more
+       maps.
+
+       The tail must lie within two bounds. The upper bound is the number of
+       records after the last stop that the straight run counted, plus
+       ``FABRIC_LAT``, or 0 when it counted none. It assumes that the stopped
+       run is not behind the straight one at its last stop, while the
+       specification only limits the tail to ``LOG_OVERFLOW`` +
+       ``FABRIC_LAT``. The lower bound comes from the drain, because done
+       rises no earlier than ``FABRIC_LAT`` + 13 cycles after the last slot
+       in either run. It can be below 0, because after the last RESUME the
+       stopped run decides the fails of the slots that were in flight back
+       to back, while the straight run waits for each of them to arrive.
      - default
    * - test-diag-garbage, test-diag-lean
      - garbage memories on three instances in stop mode with one record per

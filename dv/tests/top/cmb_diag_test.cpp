@@ -309,8 +309,15 @@ void compare_log(const LogRegs& log, const RunResult& seen, const LogPrediction&
 // its decision. The straight run decides the same fails one by one while its log has
 // room, and it then counts a slot's fails with one pop, which has left the wrappers
 // FABRIC_LAT + 1 cycles after the decision. With C of those records counted in the
-// straight run, the tail is therefore 0 when C is 0 and at most C - 1 + FABRIC_LAT + 1
+// straight run, the tail is at most 0 when C is 0 and at most C - 1 + FABRIC_LAT + 1
 // otherwise. RUN_CYCLES minus the stopped time and the tail must equal the straight run's.
+//
+// The tail can be negative. The stopped run receives the vectors of the slots in flight
+// during its last stop and decides them back to back after the RESUME, while the
+// straight run waits for each to arrive. The lower bound is therefore taken from the
+// drain alone. Done rises no earlier than FABRIC_LAT + 13 cycles after the last slot
+// (drain end e at t + FABRIC_LAT + 11 at the earliest, done at e + 2), so the tail is at
+// least FABRIC_LAT + 13 less the straight run's own distance from its last slot to done.
 void check_replay_timing(const Harness& h, const Trace& straight, const Trace& stopped, uint32_t straight_cycles,
                          uint32_t stopped_cycles, uint32_t straight_counted, const HostRun& run, bool resume_exact,
                          const char* label) {
@@ -378,12 +385,32 @@ void check_replay_timing(const Harness& h, const Trace& straight, const Trace& s
   }
   const int64_t stopped_time = f[stops];
   const int64_t tail = done_delay - stopped_time;
+
+  // Bounds of the tail
+  // The recorder takes the memory ports at the edge that ends their cycle, so an access
+  // is listed one cycle later than the done edge of the same cycle would be.
+  const int64_t fabric = h.fabric_lat();
+  int64_t last_slot = INT64_MIN;
+  for (const Access& x : straight.accesses) {
+    const int64_t made = static_cast<int64_t>(x.cycle) - 1;
+    const int64_t slot = made - (fabric + 6 - static_cast<int64_t>(h.shape(x.inst).read_lat));
+    last_slot = std::max(last_slot, slot);
+  }
+  if (last_slot == INT64_MIN) {
+    check(false, "%s: no access in the straight run", label);
+    return;
+  }
+  const int64_t straight_end = static_cast<int64_t>(straight.done_rise) - last_slot;
+  check(straight_end >= fabric + 13, "%s: straight run done %lld cycles after its last slot, at least %lld expected",
+        label, static_cast<long long>(straight_end), static_cast<long long>(fabric + 13));
+  const int64_t fewest = fabric + 13 - straight_end;
   const uint32_t counted = std::min(run.log.count, straight_counted);
-  const int64_t most = counted ? counted + h.fabric_lat() : 0;
-  check(tail >= 0 && tail <= most,
-        "%s: done %lld cycles later than the accesses, expected 0 to %lld with %u of the %u records after the "
+  const int64_t most = counted ? counted + fabric : 0;
+  check(tail >= fewest && tail <= most,
+        "%s: done %lld cycles later than the accesses, expected %lld to %lld with %u of the %u records after the "
         "last stop counted in the straight run",
-        label, static_cast<long long>(tail), static_cast<long long>(most), counted, run.log.count);
+        label, static_cast<long long>(tail), static_cast<long long>(fewest), static_cast<long long>(most), counted,
+        run.log.count);
   check(static_cast<int64_t>(stopped_cycles) - stopped_time - tail == static_cast<int64_t>(straight_cycles),
         "%s: RUN_CYCLES %u minus stopped time %lld and tail %lld is not the straight run's %u", label,
         stopped_cycles, static_cast<long long>(stopped_time), static_cast<long long>(tail), straight_cycles);
