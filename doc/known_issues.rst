@@ -43,13 +43,7 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* The replay cases of test-diag-max and test-diag-replay-* bound the extra
-  cycles of a stopped run at its end by the records the straight run counted
-  after the last stop plus ``FABRIC_LAT``. The upper bound assumes the
-  stopped run is not behind the straight one at its last stop, and the lower
-  bound of 0 holds in every case run but is not derived from the
-  specification. The looser bound that the specification allows in every
-  case is ``LOG_OVERFLOW`` + ``FABRIC_LAT``.
+
 Mutants
 =======
 
@@ -74,10 +68,6 @@ Mutants
 Limits of the specification
 ===========================
 
-* The ABORT row of "Requests that meet" says that issue stops at once, but
-  not whether the slot that leaves the sequencer in the cycle in which the
-  ABORT is accepted is still issued. The sweeps of test-harden accept either
-  reading, as long as every cycle of one sweep keeps to the same one.
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
   search for the commit constant reads it), and FUSE_STATUS flags the segment

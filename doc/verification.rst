@@ -459,8 +459,20 @@ Suites of the option units
        TAP or APB. The concatenated records must equal the model's fail
        list, the straight run must log the first 16 and count the rest, the
        sum of FAIL_COUNT must equal LOG_TOTAL plus LOG_OVERFLOW, and
-       RUN_CYCLES less the stopped time must equal the straight run's. The
-       ``replay_max`` case of test-diag-max runs 50 more maps.
+       RUN_CYCLES less the stopped time and a tail at the end must equal the
+       straight run's. The ``replay_max`` case of test-diag-max runs 50 more
+       maps.
+
+       The tail must lie within two bounds. The upper bound is the number of
+       records after the last stop that the straight run counted, plus
+       ``FABRIC_LAT``, or 0 when it counted none. It assumes that the stopped
+       run is not behind the straight one at its last stop, while the
+       specification only limits the tail to ``LOG_OVERFLOW`` +
+       ``FABRIC_LAT``. The lower bound comes from the drain, because done
+       rises no earlier than ``FABRIC_LAT`` + 13 cycles after the last slot
+       in either run. It can be below 0, because after the last RESUME the
+       stopped run decides the fails of the slots that were in flight back
+       to back, while the straight run waits for each of them to arrive.
      - default
    * - test-diag-garbage, test-diag-lean
      - garbage memories on three instances in stop mode with one record per
@@ -747,7 +759,8 @@ Suites of the option units
        ABORT in every cycle from the last slot of group {3} to two cycles
        after the first slot of group {6}, and an APB ABORT in every cycle
        from the last slot of group {6} to two cycles after done. Each run
-       must issue exactly the slots up to the ABORT, end aborted no later
+       must issue exactly the slots up to the one that leaves the sequencer
+       in the cycle in which the ABORT is accepted, end aborted no later
        than a plain run with ``RA_STATUS.valid`` at 0, keep the verdicts of
        groups that ended, and show no compare of a later group. A group must
        read its verdict exactly when the ABORT was accepted in or after the
@@ -767,9 +780,9 @@ Suites of the option units
        every cycle it can reach, also with ``MODE.retest``, and a ROM run
        with ``ROM_SEL`` = 0 leaves the ROM registers as they were.
 
-       The specification does not say whether the slot that leaves the
-       sequencer in the cycle in which an ABORT is accepted is still issued.
-       Either reading passes, but a sweep must keep to one of them.
+       Each of the three ABORT sweeps must reach at least one cycle in which
+       a slot leaves the sequencer as the ABORT is accepted, so the issue of
+       that slot is checked in all of them.
      - default
    * - test-option-no-repair, -no-diag, -no-rom, -no-apb
      - the default build with one option left out by parameter: March C- with
