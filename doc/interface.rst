@@ -3076,8 +3076,8 @@ The instances of a group are marked from the cycle in which the first slot
 of the group's test pass reaches them (t + ``FABRIC_LAT``) until the check or
 close slot of that pass reaches them. A core reset (``i_rst_n`` low) while an
 instance is marked sets its content-lost bit. The bit is kept through
-``i_rst_n``, cleared by ``i_por_n`` and cleared by writing 1 to ``TSTATE[i]``
-bit 0. A core reset in the prediction pass, or outside a transparent run,
+``i_rst_n``, cleared by ``i_por_n`` (also when ``i_por_n`` falls during a test
+pass) and cleared by writing 1 to ``TSTATE[i]`` bit 0. A core reset in the prediction pass, or outside a transparent run,
 leaves it unchanged.
 
 A system that finds the bit set must treat the content of that memory as
