@@ -3023,7 +3023,8 @@ response). The causes are checked in this order:
    * - Cause
      - ``START_ERR``
    * - A run, the chain or the fuse controller is busy (see
-       `Start and end`_), or ``MODE.src`` = 3 in a build without ROM test
+       `Start and end`_), ``MODE.src`` = 3 in a build without ROM test, or
+       ``CTRL`` carries more than one command
      - unchanged
    * - ``MODE.transparent`` with ``MODE.src`` = 3 (ROM run)
      - 0xC
@@ -3136,7 +3137,10 @@ Each instance i has 16 words at 0x200 + 16i. They are read through the same
 registered request fan-out and return tree as ``FAIL_COUNT``, so a read
 returns the value of cycle s + 1 + ``FABRIC_LAT`` and a write to ``TSTATE``
 takes effect in that cycle. Words of instances at or above ``NUM_INST`` and
-the unused words of a block read 0 and ignore writes. Without
+the unused words of a block read 0. A write to a ``SIG_PRED`` or ``SIG_TEST``
+word is refused at every instance, as a write to a read-only register. A
+write to any other word of the block is accepted, and past ``NUM_INST`` or on
+an unused word it changes nothing. Without
 ``HAS_TRANSPARENT`` the range 0x200 to 0x3FF is unmapped.
 
 .. list-table::
