@@ -244,10 +244,11 @@ module cmb_top
   status_reg_t                     status;
 
   cmb_regfile #(
-      .HAS_REPAIR(HAS_REPAIR),
-      .HAS_DIAG  (HAS_DIAG),
-      .HAS_ROM   (HAS_ROM),
-      .HAS_APB   (HAS_APB)
+      .HAS_REPAIR     (HAS_REPAIR),
+      .HAS_DIAG       (HAS_DIAG),
+      .HAS_ROM        (HAS_ROM),
+      .HAS_APB        (HAS_APB),
+      .HAS_TRANSPARENT(HAS_TRANSPARENT)
   ) u_regfile (
       .i_clk          (i_clk),
       .i_rst_n        (core_rst_n),
@@ -653,6 +654,7 @@ module cmb_top
         .i_grp_end           (grp_end),
         .i_grp_mask          (grp_mask),
         .i_rom_run           (rom_run),
+        .i_transparent       (HAS_TRANSPARENT && mode.transparent),
         .i_seq_aborted       (aborted),
         .i_reg_aborted       (status.aborted),
         .i_err_code          (err_code),

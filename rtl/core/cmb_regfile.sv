@@ -6,6 +6,7 @@ module cmb_regfile
     parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
     parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
     parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
+    parameter bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT,
     localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST,
     localparam int unsigned FABRIC_LAT = fabric_levels(NUM_INST),
     localparam int unsigned ACCESS_LAT = 3 + 2 * FABRIC_LAT,  // served to answer, R
@@ -73,8 +74,8 @@ module cmb_regfile
     input logic                i_fuse_irq,
     input logic                i_rom_mismatch,  // valid with i_done_pulse
 
-    // FAIL_COUNT tree
-    output cnt_req_t                  o_cnt_req,
+    // FAIL_COUNT and wrapper word tree
+    output cnt_req_t                   o_cnt_req,
     input  logic     [WRAP_WORD_W-1:0] i_cnt,
 
     // Option register blocks
@@ -91,9 +92,21 @@ module cmb_regfile
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h434D_4210;
   localparam int unsigned IRQ_W = 4;
   localparam int unsigned UCODE_HI_W = INSTR_W - REG_DATA_W;
+  localparam int unsigned START_ERR_W = 4;
+  localparam int unsigned TRANS_SPAN_W = INST_W + WRAP_WORD_IDX_W;
+  localparam int unsigned TRANS_TAG_W = REG_ADDR_W - TRANS_SPAN_W;
+  localparam logic [TRANS_TAG_W-1:0] TRANS_TAG = REG_TRANS_BASE[REG_ADDR_W-1:TRANS_SPAN_W];
+
+  // Words of an instance block that the wrappers answer
+  function automatic logic word_used(input logic [WRAP_WORD_IDX_W-1:0] word);
+    return (word < WORD_SIG_PRED + WRAP_WORD_IDX_W'(TSIG_LANES))
+        || ((word >= WORD_SIG_TEST) && (word < WORD_SIG_TEST + WRAP_WORD_IDX_W'(TSIG_LANES)))
+        || (word == WORD_TSTATE);
+  endfunction
 
   localparam logic [REG_DATA_W-1:0] BUILD_VALUE = {
-    12'd0,
+    11'd0,
+    HAS_TRANSPARENT,
     HAS_APB,
     HAS_ROM,
     HAS_DIAG,
@@ -136,12 +149,26 @@ module cmb_regfile
   // REQUEST PIPELINE
   // req_r leaves for every owner in s + 1. own_req_r is the register file's
   // own copy in s + 2, the cycle in which every owner performs the access.
-  reg_req_t req_r;
-  reg_req_t own_req_r;
-  cnt_req_t cnt_req_r;
-  logic     fail_count_addr;
+  reg_req_t                       req_r;
+  reg_req_t                       own_req_r;
+  cnt_req_t                       cnt_req_r;
+  logic                           fail_count_addr;
+  logic                           word_addr;
+  logic     [WRAP_WORD_IDX_W-1:0] srv_word;
+  logic     [         INST_W-1:0] srv_inst;
+  logic                           srv_word_used;
+  logic                           srv_lost_clear;
 
   assign fail_count_addr = (srv_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
+
+  // Wrapper words of 0x200 to 0x3FF. Unused words and instances past the
+  // build send nothing, so the tree answers them with 0.
+  assign srv_word = srv_addr[WRAP_WORD_IDX_W-1:0];
+  assign srv_inst = srv_addr[TRANS_SPAN_W-1:WRAP_WORD_IDX_W];
+  assign srv_word_used = word_used(srv_word);
+  assign word_addr = HAS_TRANSPARENT && (srv_addr[REG_ADDR_W-1:TRANS_SPAN_W] == TRANS_TAG)
+                   && srv_word_used && (32'(srv_inst) < NUM_INST);
+  assign srv_lost_clear = srv_write && (srv_word == WORD_TSTATE) && srv_wdata[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,6 +246,7 @@ module cmb_regfile
   logic        [      IRQ_W-1:0] irq_status_r;
   logic                          irq_r;
   logic        [BYTE_MASK_W-1:0] byte_mask_r;
+  logic        [START_ERR_W-1:0] start_err_r;
   logic                          start_r;
   logic                          mem_start_r;
   logic                          abort_r;
@@ -259,16 +287,20 @@ module cmb_regfile
 
   // DECODE
   // The access in own_req_r is performed in this cycle.
-  logic                  acc_valid;
-  logic                  acc_write;
-  logic [REG_ADDR_W-1:0] acc_addr;
-  logic [REG_DATA_W-1:0] acc_wdata;
-  logic                  mapped;
-  logic                  writable;
-  logic                  run_changing;
-  logic                  refused;
-  logic [REG_DATA_W-1:0] read_value;
-  logic                  fail_count_hit;
+  logic                       acc_valid;
+  logic                       acc_write;
+  logic [     REG_ADDR_W-1:0] acc_addr;
+  logic [     REG_DATA_W-1:0] acc_wdata;
+  logic                       mapped;
+  logic                       writable;
+  logic                       run_changing;
+  logic                       refused;
+  logic [     REG_DATA_W-1:0] read_value;
+  logic                       fail_count_hit;
+  logic                       word_hit;
+  logic [WRAP_WORD_IDX_W-1:0] acc_word;
+  logic                       acc_word_used;
+  logic                       word_read_only;
 
   assign acc_valid = own_req_r.valid;
   assign acc_write = own_req_r.write;
@@ -279,12 +311,44 @@ module cmb_regfile
   // count with 0.
   assign fail_count_hit = (acc_addr[REG_ADDR_W-1:INST_W] == REG_FAIL_COUNT[REG_ADDR_W-1:INST_W]);
 
+  // Signatures are read-only at every instance. TSTATE, the unused words and
+  // the blocks past the build take a write and ignore it.
+  assign word_hit = HAS_TRANSPARENT && (acc_addr[REG_ADDR_W-1:TRANS_SPAN_W] == TRANS_TAG);
+  assign acc_word = acc_addr[WRAP_WORD_IDX_W-1:0];
+  assign acc_word_used = word_used(acc_word);
+  assign word_read_only = acc_word_used && (acc_word != WORD_TSTATE);
+
   // RESUME needs a stopped run, a ROM run needs the ROM option, and START
   // waits for the chain and the fuse controller.
   logic ctrl_refused;
+  logic start_plain_refused;
+  logic start_mode_refused;
+  logic [START_ERR_W-1:0] start_mode_code;
+
+  assign start_plain_refused = run_busy | fuse_busy_in_r | chain_busy_in_r
+                             | (!HAS_ROM & (mode_r.src == SRC_ROM_TEST));
+
+  // Transparent START refusals, in order of priority
+  always_comb begin
+    start_mode_refused = 1'b0;
+    start_mode_code    = ERR_NONE;
+    if (mode_r.transparent) begin
+      start_mode_refused = 1'b1;
+      if (mode_r.src == SRC_ROM_TEST) begin
+        start_mode_code = ERR_T_ROM;
+      end else if (mode_r.stop_en) begin
+        start_mode_code = ERR_T_STOP;
+      end else if (mode_r.retest) begin
+        start_mode_code = ERR_T_RETEST;
+      end else begin
+        start_mode_refused = 1'b0;
+      end
+    end
+  end
+
   assign ctrl_refused = (acc_wdata[CTRL_RESUME] & !stopped_in_r)
-                      | (acc_wdata[CTRL_START] & !HAS_ROM & (mode_r.src == SRC_ROM_TEST))
-                      | (acc_wdata[CTRL_START] & (fuse_busy_in_r | chain_busy_in_r))
+                      | (acc_wdata[CTRL_START] & start_plain_refused)
+                      | (acc_wdata[CTRL_START] & start_mode_refused)
                       | ($countones(
       acc_wdata[CTRL_RESUME:CTRL_START]
   ) > 1);
@@ -358,8 +422,11 @@ module cmb_regfile
         writable     = 1'b1;
         run_changing = 1'b1;
       end
+      REG_START_ERR:  read_value = REG_DATA_W'(start_err_r);
       default: begin
-        if (!fail_count_hit) begin
+        if (word_hit) begin
+          writable = !word_read_only;
+        end else if (!fail_count_hit) begin
           mapped = 1'b0;
         end
       end
@@ -409,6 +476,7 @@ module cmb_regfile
         REG_MODE: begin
           mode_nxt = '0;
           // Fields of options left out of the build read 0.
+          mode_nxt.transparent = HAS_TRANSPARENT & acc_wdata[17];
           mode_nxt.retest = HAS_REPAIR & acc_wdata[16];
           mode_nxt.stop_n = HAS_DIAG ? acc_wdata[15:12] : '0;
           mode_nxt.stop_en = HAS_DIAG & acc_wdata[11];
@@ -488,8 +556,15 @@ module cmb_regfile
   // it as the run ends, so an ABORT accepted in the done pulse's cycle or the one
   // before, while STATUS still reads busy, is marked here. Error 6 ignores it.
   logic late_abort;
+  logic start_mode_refusal;
 
   assign late_abort = (abort_r | abort_accept) & (i_err_code != ERR_NO_INSTANCE);
+
+  // Only a refusal for MODE is recorded. A START refused for a busy unit or a
+  // missing ROM option, or a CTRL write with several commands, leaves it.
+  assign start_mode_refusal = acc_valid && acc_write && (acc_addr == REG_CTRL)
+                           && (acc_wdata[CTRL_RESUME:CTRL_START] == 3'b001)
+                           && !start_plain_refused && start_mode_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -502,6 +577,7 @@ module cmb_regfile
       run_cycles_r <= '0;
       inst_fail_r  <= '0;
       group_r      <= '0;
+      start_err_r  <= '0;
       start_r      <= 1'b0;
       mem_start_r  <= 1'b0;
       abort_r      <= 1'b0;
@@ -513,6 +589,12 @@ module cmb_regfile
       resume_r    <= ctrl_write & acc_wdata[CTRL_RESUME];
       if (run_busy) begin
         group_r <= i_group;
+      end
+
+      if (start_accept) begin
+        start_err_r <= '0;
+      end else if (start_mode_refusal) begin
+        start_err_r <= start_mode_code;
       end
 
       if (start_accept) begin
@@ -540,18 +622,20 @@ module cmb_regfile
     end
   end
 
-  // COUNT REQUEST
-  // A FAIL_COUNT read leaves with the access in s + 1, and the clear leaves
-  // with the START in the cycle it is accepted.
+  // WORD REQUEST
+  // A FAIL_COUNT or wrapper word access leaves with the access in s + 1, and
+  // the clear leaves with the START in the cycle it is accepted. A TSTATE
+  // write is never refused, so its clear leaves before it is judged.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_req_r <= '0;
     end else begin
-      cnt_req_r.valid <= serve & !srv_write & fail_count_addr;
+      cnt_req_r.valid <= serve & ((!srv_write & fail_count_addr) | (word_addr & (!srv_write | srv_lost_clear)));
+      cnt_req_r.lost_clear <= serve & word_addr & srv_lost_clear;
       cnt_req_r.clear <= start_accept;
       if (serve) begin
-        cnt_req_r.inst <= srv_addr[INST_W-1:0];
-        cnt_req_r.word <= WORD_FAIL_COUNT;
+        cnt_req_r.inst <= fail_count_addr ? srv_addr[INST_W-1:0] : srv_inst;
+        cnt_req_r.word <= fail_count_addr ? WORD_FAIL_COUNT : srv_word;
       end
     end
   end
@@ -574,7 +658,7 @@ module cmb_regfile
       if (acc_valid) begin
         own_hit_r    <= mapped;
         own_err_r    <= mapped & acc_err;
-        count_read_r <= mapped & fail_count_hit & !acc_write;
+        count_read_r <= mapped & (fail_count_hit | word_hit) & !acc_write;
         own_rdata_r  <= (mapped && !acc_write) ? read_value : '0;
       end
       // Option blocks map disjoint ranges, so at most one of them hits.
@@ -703,6 +787,33 @@ module cmb_regfile
   a_start_not_fuse_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start_accept |-> !fuse_busy_in_r && !chain_busy_in_r);
+  a_start_err_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> (start_err_r == '0))
+  else $error("START_ERR kept over an accepted START");
+  a_start_err_only_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start_err_r != $past(
+      start_err_r
+  )) |-> $past(
+      start_mode_refusal || start_accept
+  ))
+  else $error("START_ERR changed without a START");
+  a_start_mode_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> !mode_r.transparent
+      || ((mode_r.src != SRC_ROM_TEST) && !mode_r.stop_en && !mode_r.retest))
+  else $error("transparent START accepted with the ROM test, stop mode or retest");
+  if (!HAS_TRANSPARENT) begin : g_no_transparent
+    a_transparent_option :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !mode_r.transparent && (start_err_r == '0)
+        && !(o_cnt_req.valid && (o_cnt_req.word != WORD_FAIL_COUNT)))
+    else $error("transparent state or word request in a build without the option");
+  end
+
+  a_lost_clear_tstate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cnt_req.lost_clear |-> o_cnt_req.valid && (o_cnt_req.word == WORD_TSTATE)
+      && (32'(o_cnt_req.inst) < NUM_INST))
+  else $error("content-lost clear outside a TSTATE write");
   a_ucode_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ucode_we |-> !run_busy);
   a_run_cycles_saturates :

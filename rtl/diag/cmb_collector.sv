@@ -100,7 +100,9 @@ module cmb_collector
 
   // RUN MODE
   // Stop mode is latched per pass, so a MODE write between runs cannot raise a
-  // stop hold while idle.
+  // stop hold while idle. A transparent run compares by signature in the
+  // wrappers, and its fail vectors are not taken.
+  logic                 transparent_r;
   logic                 stop_en_r;
   logic [LOG_CNT_W-1:0] stop_at_r;
   logic                 abort_r;
@@ -114,7 +116,7 @@ module cmb_collector
     stop_at_nxt = stop_at_r;
     abort_nxt   = abort_r | i_abort;
     if (i_pass_start) begin
-      stop_en_nxt = i_mode.stop_en;
+      stop_en_nxt = i_mode.stop_en & !i_mode.transparent;
       stop_at_nxt = LOG_CNT_W'(i_mode.stop_n) + 1'b1;
       abort_nxt   = i_abort;
     end
@@ -122,10 +124,14 @@ module cmb_collector
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stop_en_r <= 1'b0;
-      stop_at_r <= '0;
-      abort_r   <= 1'b0;
+      transparent_r <= 1'b0;
+      stop_en_r     <= 1'b0;
+      stop_at_r     <= '0;
+      abort_r       <= 1'b0;
     end else begin
+      if (i_pass_start) begin
+        transparent_r <= i_mode.transparent;
+      end
       stop_en_r <= stop_en_nxt;
       stop_at_r <= stop_at_nxt;
       abort_r   <= abort_nxt;
@@ -145,7 +151,7 @@ module cmb_collector
   logic       [VEC_CNT_W-1:0] vec_count;
 
   assign vec_in = '{vec: i_fail_vec, tag: info_r[ARRIVE_LAT-1].tag, bg: info_r[ARRIVE_LAT-1].bg};
-  assign vec_arrives = (i_fail_vec != '0);
+  assign vec_arrives = (i_fail_vec != '0) && !transparent_r;
 
   cmb_fifo #(
       .DEPTH(VEC_DEPTH),
@@ -484,6 +490,12 @@ module cmb_collector
   a_stop_mode_never_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_en_r |-> (overflow_r == '0))
   else $error("cmb_collector: overflow counted in stop mode");
+
+  a_transparent_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    transparent_r |-> vec_empty && !vec_push && (pop_nxt == '0) && (requested_r == '0)
+      && (overflow_r == '0) && (total_r == '0) && !hold_r)
+  else $error("cmb_collector: fail taken, counted or held in a transparent run");
 
   a_stop_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_hold |-> hold_r)

@@ -23,6 +23,7 @@ module cmb_repair_ctrl
     input logic i_grp_end,  // a group or an ending run has drained
     input logic [NUM_INST-1:0] i_grp_mask,  // members of the current group
     input logic i_rom_run,
+    input logic i_transparent,  // with i_pass_start: a transparent run
     input logic i_seq_aborted,  // sequencer took an ABORT
     input logic i_reg_aborted,  // STATUS.aborted
     input err_code_e i_err_code,
@@ -111,15 +112,20 @@ module cmb_repair_ctrl
   ra_verdict_e [NUM_INST-1:0] retest_verdict_r;
   logic        [NUM_INST-1:0] sel_r;  // selection of the current pass
   logic                       rom_pass_r;  // the current pass is a ROM sweep
+  logic                       trans_pass_r;  // the current pass is transparent
   logic                       retest_run_r;  // results belong to a retest pass
   logic                       valid_r;
   logic                       searching_r;
   logic                       all_in;
 
   // The analysis holds its result until the next pass start, so the cycles
-  // of a pass start take nothing from it. A ROM run keeps RA_STATUS.valid at 0
-  // even with INST_SEL = 0.
-  assign all_in = !rom_pass_r && (&(i_ra_valid | ~sel_r));
+  // of a pass start take nothing from it. A ROM run or a transparent run keeps
+  // RA_STATUS.valid at 0 even with INST_SEL = 0.
+  assign all_in = !rom_pass_r && !trans_pass_r && (&(i_ra_valid | ~sel_r));
+
+  // Verdicts of a transparent run stay not run
+  logic [NUM_INST-1:0] ra_taken;
+  assign ra_taken = trans_pass_r ? '0 : i_ra_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,6 +134,7 @@ module cmb_repair_ctrl
       retest_verdict_r <= {NUM_INST{RA_NOT_RUN}};
       sel_r            <= '1;
       rom_pass_r       <= 1'b0;
+      trans_pass_r     <= 1'b0;
       retest_run_r     <= 1'b0;
       valid_r          <= 1'b0;
       searching_r      <= 1'b0;
@@ -135,8 +142,9 @@ module cmb_repair_ctrl
       run_busy_q_r <= i_run_busy;
 
       if (i_pass_start) begin
-        sel_r      <= i_inst_sel;
-        rom_pass_r <= i_rom_run;
+        sel_r        <= i_inst_sel;
+        rom_pass_r   <= i_rom_run;
+        trans_pass_r <= i_transparent;
       end
 
       if (run_begin) begin
@@ -159,9 +167,9 @@ module cmb_repair_ctrl
           retest_verdict_r[i] <= RA_NOT_RUN;
         end else if (retest_begin) begin
           retest_verdict_r[i] <= RA_NOT_RUN;
-        end else if (i_ra_valid[i] && retest_run_r) begin
+        end else if (ra_taken[i] && retest_run_r) begin
           retest_verdict_r[i] <= i_ra_verdict[i];
-        end else if (i_ra_valid[i]) begin
+        end else if (ra_taken[i]) begin
           test_verdict_r[i] <= i_ra_verdict[i];
         end
       end
@@ -169,8 +177,8 @@ module cmb_repair_ctrl
   end
 
   // GROUP SEAL
-  // The drain that ends a ROM run, an aborted run or a run with an error seals
-  // nothing. Its group did not finish, or no group ran and the scheduler's mask
+  // The drain that ends a ROM run, a transparent run, an aborted run or a run
+  // with an error seals nothing. Its group did not finish, or no group ran and the scheduler's mask
   // still names the previous run's group. The scheduler moves to the next group
   // only after the group end, so the mask in that cycle is the ending group.
   // The group end leaves a register one cycle after the drain ended, so the seal
@@ -180,7 +188,7 @@ module cmb_repair_ctrl
   logic [NUM_INST-1:0] seal_nxt;
   logic [NUM_INST-1:0] seal_r;
 
-  assign seal_allowed = !rom_pass_r && !aborted && (i_err_code == ERR_NONE);
+  assign seal_allowed = !rom_pass_r && !trans_pass_r && !aborted && (i_err_code == ERR_NONE);
   assign seal_nxt     = i_grp_mask & {NUM_INST{i_grp_end && seal_allowed_r}};
 
   always_ff @(posedge i_clk) begin
@@ -610,6 +618,12 @@ module cmb_repair_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rom_pass_r |-> (i_ra_valid == '0) && !valid_r)
   else $error("analysis result in a ROM run");
+
+  a_transparent_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trans_pass_r |-> (o_seal == '0) && !valid_r && !o_ra_valid
+      && (test_verdict_r == {NUM_INST{RA_NOT_RUN}}) && (retest_verdict_r == {NUM_INST{RA_NOT_RUN}}))
+  else $error("seal, analysis result or verdict in a transparent run");
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_inst_checks
     a_valid_in_selection :
