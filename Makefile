@@ -27,7 +27,7 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 
 # The default build with one option left out, by parameter override of the
 # same file list. A variant name maps to its parameter, no-repair to HAS_REPAIR.
-VARIANTS    := no-repair no-diag no-rom no-apb
+VARIANTS    := no-repair no-diag no-rom no-apb no-transparent
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag test-model test-top test-top-model test-lean \
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \

@@ -342,6 +342,7 @@ class Harness {
   bool has_diag() const { return options_ & 2; }
   bool has_rom() const { return options_ & 4; }
   bool has_apb() const { return options_ & 8; }
+  bool has_transparent() const { return options_ & 16; }
   uint32_t all_inst_mask() const;
 
   // PINS

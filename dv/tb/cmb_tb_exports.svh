@@ -18,7 +18,8 @@
 
   function automatic int cmb_tb_options();
     return {
-      28'd0,
+      27'd0,
+      HAS_TRANSPARENT,
       HAS_APB,
       HAS_ROM,
       HAS_DIAG,

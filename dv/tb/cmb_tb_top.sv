@@ -6,6 +6,7 @@ module cmb_tb_top
     parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
     parameter bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
     parameter bit HAS_APB = cmb_cfg_pkg::HAS_APB,
+    parameter bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT,
     localparam int unsigned N = cmb_cfg_pkg::NUM_INST,
     localparam int unsigned R = cmb_cfg_pkg::NUM_ROM
 ) (
@@ -13,10 +14,11 @@ module cmb_tb_top
 );
 
   cmb_top #(
-      .HAS_REPAIR(HAS_REPAIR),
-      .HAS_DIAG  (HAS_DIAG),
-      .HAS_ROM   (HAS_ROM),
-      .HAS_APB   (HAS_APB)
+      .HAS_REPAIR     (HAS_REPAIR),
+      .HAS_DIAG       (HAS_DIAG),
+      .HAS_ROM        (HAS_ROM),
+      .HAS_APB        (HAS_APB),
+      .HAS_TRANSPARENT(HAS_TRANSPARENT)
   ) u_top (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -6,6 +6,7 @@ module cmb_tb_top
     localparam bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
     localparam bit HAS_ROM = cmb_cfg_pkg::HAS_ROM,
     localparam bit HAS_APB = cmb_cfg_pkg::HAS_APB,
+    localparam bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT,
     localparam int unsigned N = cmb_cfg_pkg::NUM_INST,
     localparam int unsigned R = cmb_cfg_pkg::NUM_ROM
 ) (
