@@ -13,57 +13,57 @@ module tb_ctrl_regfile;
   always #5 clk = ~clk;
 
   // SEQUENCER AND UNIT STATUS
-  logic                         seq_busy = 1'b0;
-  logic                         done_pulse = 1'b0;
-  err_code_e                    err_code = ERR_NONE;
-  logic                         aborted = 1'b0;
-  logic                         stopped = 1'b0;
-  logic        [      PC_W-1:0] pc = '0;
-  logic        [           2:0] stack_depth = '0;
-  logic        [    STEP_W-1:0] steps = '0;
-  logic        [         N-1:0] group = '0;
-  logic        [         N-1:0] overweight = '0;
-  logic        [         N-1:0] fail_vec = '0;
+  logic                          seq_busy = 1'b0;
+  logic                          done_pulse = 1'b0;
+  err_code_e                     err_code = ERR_NONE;
+  logic                          aborted = 1'b0;
+  logic                          stopped = 1'b0;
+  logic        [       PC_W-1:0] pc = '0;
+  logic        [            2:0] stack_depth = '0;
+  logic        [     STEP_W-1:0] steps = '0;
+  logic        [          N-1:0] group = '0;
+  logic        [          N-1:0] overweight = '0;
+  logic        [          N-1:0] fail_vec = '0;
 
   // DUT 1, both master ports driven directly
-  logic                         t_req = 1'b0;
-  logic                         t_write = 1'b0;
-  logic        [REG_ADDR_W-1:0] t_addr = '0;
-  logic        [REG_DATA_W-1:0] t_wdata = '0;
-  logic                         t_gnt;
-  logic                         t_ack;
-  logic        [REG_DATA_W-1:0] t_rdata;
-  logic                         t_err;
-  logic                         a_req = 1'b0;
-  logic                         a_write = 1'b0;
-  logic        [REG_ADDR_W-1:0] a_addr = '0;
-  logic        [REG_DATA_W-1:0] a_wdata = '0;
-  logic                         a_gnt;
-  logic                         a_ack;
-  logic        [REG_DATA_W-1:0] a_rdata;
-  logic                         a_err;
+  logic                          t_req = 1'b0;
+  logic                          t_write = 1'b0;
+  logic        [ REG_ADDR_W-1:0] t_addr = '0;
+  logic        [ REG_DATA_W-1:0] t_wdata = '0;
+  logic                          t_gnt;
+  logic                          t_ack;
+  logic        [ REG_DATA_W-1:0] t_rdata;
+  logic                          t_err;
+  logic                          a_req = 1'b0;
+  logic                          a_write = 1'b0;
+  logic        [ REG_ADDR_W-1:0] a_addr = '0;
+  logic        [ REG_DATA_W-1:0] a_wdata = '0;
+  logic                          a_gnt;
+  logic                          a_ack;
+  logic        [ REG_DATA_W-1:0] a_rdata;
+  logic                          a_err;
 
-  logic                         start;
-  logic                         mem_start;
-  logic                         abort;
-  logic                         resume;
-  mode_reg_t                    mode;
-  logic        [    STEP_W-1:0] step_budget;
-  logic                         ucode_we;
-  logic        [      PC_W-1:0] ucode_addr;
-  logic        [   INSTR_W-1:0] ucode_wdata;
-  logic        [          17:0] byte_mask;
-  logic        [         N-1:0] inst_sel;
-  logic        [  BUDGET_W-1:0] toggle_budget;
-  logic                         irq;
-  status_reg_t                  status;
+  logic                          start;
+  logic                          mem_start;
+  logic                          abort;
+  logic                          resume;
+  mode_reg_t                     mode;
+  logic        [     STEP_W-1:0] step_budget;
+  logic                          ucode_we;
+  logic        [       PC_W-1:0] ucode_addr;
+  logic        [    INSTR_W-1:0] ucode_wdata;
+  logic        [           17:0] byte_mask;
+  logic        [          N-1:0] inst_sel;
+  logic        [   BUDGET_W-1:0] toggle_budget;
+  logic                          irq;
+  status_reg_t                   status;
 
   // Owner and count tree models, below
-  reg_req_t                     reg_req;
-  reg_rsp_t                     owner_rsp;
-  logic                         owner_busy;
-  cnt_req_t                     cnt_req;
-  logic        [FAIL_CNT_W-1:0] cnt_up              [F+1];
+  reg_req_t                      reg_req;
+  reg_rsp_t                      owner_rsp;
+  logic                          owner_busy;
+  cnt_req_t                      cnt_req;
+  logic        [WRAP_WORD_W-1:0] cnt_up              [F+1];
 
   /* verilator lint_off PINCONNECTEMPTY */
   cmb_regfile u_dut (
@@ -273,38 +273,65 @@ module tb_ctrl_regfile;
     end
   end
 
-  // COUNT TREE MODEL
+  // WORD TREE MODEL
   // F fan-out registers, one answer register per wrapper, F OR-tree registers.
-  // load_counts sets every wrapper count, bump counts up instance 1.
-  cnt_req_t                  cnt_down           [F+1];
-  logic     [FAIL_CNT_W-1:0] wrap_count         [  N];
-  logic     [FAIL_CNT_W-1:0] load_value         [  N];
-  logic                      load_counts = 1'b0;
-  logic                      bump = 1'b0;
+  // load_counts sets every wrapper count, bump counts up instance 1. Every
+  // other word of a wrapper answers word_value(), except SIG_TEST[1][1], which
+  // counts cycles, and TSTATE, which is the content-lost bit. A wrapper answers
+  // any word it is asked for, so a request for an unused word shows in the read.
+  localparam logic [3:0] LIVE_WORD = WORD_SIG_TEST + 4'd1;
+
+  cnt_req_t                   cnt_down           [F+1];
+  logic     [ FAIL_CNT_W-1:0] wrap_count         [  N];
+  logic     [ FAIL_CNT_W-1:0] load_value         [  N];
+  logic                       load_counts = 1'b0;
+  logic                       bump = 1'b0;
+  logic     [          N-1:0] lost = '0;
+  logic     [          N-1:0] set_lost = '0;
+  logic     [WRAP_WORD_W-1:0] live_word = '0;
+
+  function automatic logic [WRAP_WORD_W-1:0] word_value(input int inst, input int word);
+    return 32'hA000_0000 | 32'(inst << 8) | 32'(word);
+  endfunction
 
   always_comb cnt_down[0] = cnt_req;
 
   always @(posedge clk) begin
-    automatic logic [FAIL_CNT_W-1:0] answer = '0;
+    automatic logic [WRAP_WORD_W-1:0] answer = '0;
     for (int k = 1; k <= F; k++) cnt_down[k] <= rst_n ? cnt_down[k-1] : '0;
     for (int i = 0; i < N; i++) begin
-      if (cnt_down[F].valid && cnt_down[F].inst == INST_W'(i)) answer |= wrap_count[i];
+      if (cnt_down[F].valid && cnt_down[F].inst == INST_W'(i)) begin
+        if (cnt_down[F].word == WORD_FAIL_COUNT) answer |= 32'(wrap_count[i]);
+        else if (cnt_down[F].word == WORD_TSTATE) answer |= 32'(lost[i]);
+        else if (i == 1 && cnt_down[F].word == LIVE_WORD) answer |= live_word;
+        else answer |= word_value(i, int'(cnt_down[F].word));
+        if (cnt_down[F].lost_clear) lost[i] <= 1'b0;
+      end
+      if (set_lost[i]) lost[i] <= 1'b1;
       if (!rst_n || cnt_down[F].clear) wrap_count[i] <= '0;
       else if (load_counts) wrap_count[i] <= load_value[i];
       else if (bump && i == 1) wrap_count[i] <= wrap_count[i] + 1'b1;
     end
+    live_word <= live_word + 1'b1;
     cnt_up[0] <= rst_n ? answer : '0;
     for (int k = 1; k <= F; k++) cnt_up[k] <= rst_n ? cnt_up[k-1] : '0;
   end
 
-  // Count of instance 1 held in each cycle, sampled after the falling edge
-  int unsigned count_seen[int];
+  // Word requests as they reach the wrappers, and the cycle of each
+  cnt_req_t                      word_reqs       [$];
+  int                            word_req_cycles [$];
+  int                            clears_seen = 0;
+
+  // Count of instance 1 and the live word held in each cycle, sampled after
+  // the falling edge
+  int unsigned                   count_seen      [int];
+  logic        [WRAP_WORD_W-1:0] live_seen       [int];
 
   // CASE BOOKKEEPING
-  int    n_pass = 0;
-  int    n_fail = 0;
-  bit    case_ok;
-  string case_name;
+  int                            n_pass = 0;
+  int                            n_fail = 0;
+  bit                            case_ok;
+  string                         case_name;
 
   task automatic begin_case(input string name);
     case_name = name;
@@ -539,6 +566,12 @@ module tb_ctrl_regfile;
     if (t_ack) tap_acked.push_back(cycle);
     if (a_ack) apb_acked.push_back(cycle);
     count_seen[cycle] = 32'(wrap_count[1]);
+    live_seen[cycle]  = live_word;
+    if (cnt_down[F].valid) begin
+      word_reqs.push_back(cnt_down[F]);
+      word_req_cycles.push_back(cycle);
+    end
+    if (cnt_req.clear) clears_seen++;
   end
 
   task automatic clear_log();
@@ -546,6 +579,53 @@ module tb_ctrl_regfile;
     apb_served.delete();
     tap_acked.delete();
     apb_acked.delete();
+  endtask
+
+  // TRANSPARENT RUN HELPERS
+  localparam logic [31:0] M_TRANSPARENT = 32'h0002_0000;
+  localparam logic [31:0] M_RETEST = 32'h0001_0000;
+  localparam logic [31:0] M_STOP = 32'h0000_3800;  // stop after four records
+  localparam logic [31:0] M_ROM = 32'h0000_0003;
+  localparam logic [31:0] M_TRANS_MARCH = 32'h0000_0011;  // src 1, alg 4
+
+  // A START refused for its MODE or a busy unit: error answer, START_ERR as
+  // given, and no start, clear, status or interrupt change
+  task automatic expect_start_refused(input logic [31:0] ctrl, input logic [3:0] start_err,
+                                      input string what);
+    logic [31:0] status_before;
+    logic [31:0] irq_before;
+    logic [31:0] fail_before;
+    int starts;
+    int mem_starts;
+    int clears;
+    rd(REG_STATUS, status_before, err);
+    rd(REG_IRQ_STATUS, irq_before, err);
+    rd(REG_INST_FAIL, fail_before, err);
+    starts = start_seen;
+    mem_starts = mem_start_seen;
+    clears = clears_seen;
+    expect_write(REG_CTRL, ctrl, 1'b1, {what, ", START"});
+    repeat (2 * R) @(negedge clk);
+    check(start_seen == starts && mem_start_seen == mem_starts, {what, ": start pulse"});
+    check(clears_seen == clears, {what, ": count clear"});
+    expect_read(REG_START_ERR, 32'(start_err), {what, ", START_ERR"});
+    // fuse_busy may fall meanwhile
+    rd(REG_STATUS, value, err);
+    check(!err && (value & ~32'h0004_0000) == (status_before & ~32'h0004_0000), $sformatf(
+          "%s, STATUS 0x%08x, was 0x%08x", what, value, status_before));
+    expect_read(REG_IRQ_STATUS, irq_before, {what, ", IRQ_STATUS"});
+    expect_read(REG_INST_FAIL, fail_before, {what, ", INST_FAIL"});
+  endtask
+
+  // Word reads from the first request seen on, with the requests that reach
+  // the wrappers
+  task automatic word_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] rdata,
+                           output bit error, output int requests);
+    word_reqs.delete();
+    word_req_cycles.delete();
+    rd(addr, rdata, error);
+    repeat (2) @(negedge clk);
+    requests = word_reqs.size();
   endtask
 
   // TESTS
@@ -575,7 +655,8 @@ module tb_ctrl_regfile;
     begin_case("reset values");
     expect_read(REG_ID, 32'h434D_4210, "ID");
     expect_read(REG_BUILD, {
-                12'd0,
+                11'd0,
+                cmb_cfg_pkg::HAS_TRANSPARENT,
                 cmb_cfg_pkg::HAS_APB,
                 cmb_cfg_pkg::HAS_ROM,
                 cmb_cfg_pkg::HAS_DIAG,
@@ -585,7 +666,12 @@ module tb_ctrl_regfile;
                 2'd0,
                 6'(N)
                 }, "BUILD");
+    if (N == 8 && cmb_cfg_pkg::HAS_REPAIR && cmb_cfg_pkg::HAS_DIAG && cmb_cfg_pkg::HAS_ROM
+        && cmb_cfg_pkg::HAS_APB && cmb_cfg_pkg::HAS_TRANSPARENT) begin
+      expect_read(REG_BUILD, 32'h001F_0108, "BUILD of the default build");
+    end
     expect_read(REG_MODE, 32'h0, "MODE");
+    expect_read(REG_START_ERR, 32'h0, "START_ERR");
     expect_read(REG_STATUS, 32'h1, "STATUS");
     expect_read(REG_INST_SEL, 32'((64'd1 << N) - 1), "INST_SEL");
     expect_read(REG_TOGGLE_BUDGET, 32'hFFFF, "TOGGLE_BUDGET");
@@ -597,11 +683,14 @@ module tb_ctrl_regfile;
 
     begin_case("read-write registers");
     expect_write(REG_MODE, 32'hFFFF_FFFF, 1'b0, "MODE");
-    // retest needs the repair option and the stop fields the diagnostics option
+    // retest needs the repair option, the stop fields the diagnostics option
+    // and transparent the transparent option
     expect_read(REG_MODE,
-                32'h0000_000F | (cmb_cfg_pkg::HAS_REPAIR ? 32'h0001_0000 : 32'h0)
-                | (cmb_cfg_pkg::HAS_DIAG ? 32'h0000_F800 : 32'h0),
+                32'h0000_001F | (cmb_cfg_pkg::HAS_REPAIR ? 32'h0001_0000 : 32'h0)
+                | (cmb_cfg_pkg::HAS_DIAG ? 32'h0000_F800 : 32'h0)
+                | (cmb_cfg_pkg::HAS_TRANSPARENT ? 32'h0002_0000 : 32'h0),
                 "MODE reserved bits read zero");
+    check(mode.transparent == cmb_cfg_pkg::HAS_TRANSPARENT, "transparent bit at the output");
     expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
     expect_write(REG_TOGGLE_BUDGET, 32'h1234_0040, 1'b0, "TOGGLE_BUDGET");
     expect_read(REG_TOGGLE_BUDGET, 32'h0040, "TOGGLE_BUDGET");
@@ -620,6 +709,8 @@ module tb_ctrl_regfile;
     expect_write(REG_STATUS, 32'h0, 1'b1, "STATUS");
     expect_write(REG_RUN_CYCLES, 32'h0, 1'b1, "RUN_CYCLES");
     expect_write(REG_FAIL_COUNT, 32'h0, 1'b1, "FAIL_COUNT");
+    expect_write(REG_START_ERR, 32'hF, 1'b1, "START_ERR");
+    expect_read(REG_START_ERR, 32'h0, "START_ERR after refused write");
     expect_read(REG_ID, 32'h434D_4210, "ID after refused write");
     pc = 6'd45;
     stack_depth = 3'd4;
@@ -636,7 +727,8 @@ module tb_ctrl_regfile;
     begin
       automatic
       logic [REG_ADDR_W-1:0]
-      holes[$] = '{10'h014, 10'h01F, 10'h040, 10'h060, 10'h0C0, 10'h0E0, 10'h100, 10'h200, 10'h3FF};
+      holes[$] = '{10'h015, 10'h01F, 10'h040, 10'h060, 10'h0C0, 10'h0E0, 10'h100, 10'h1FF};
+      if (!cmb_cfg_pkg::HAS_TRANSPARENT) holes = {holes, 10'h200, 10'h20F, 10'h3FF};
       foreach (holes[k]) begin
         rd(holes[k], value, err);
         check(err && value == 0, $sformatf("read 0x%03x unmapped", holes[k]));
@@ -935,7 +1027,7 @@ module tb_ctrl_regfile;
     check(p_inst_sel == N'(3), "partial strobe writes nothing");
     apb_xfer(1'b0, 12'h016, '0, 4'h0, value, err);
     check(!err && value == 32'h3, "byte offset ignored, strobe ignored on reads");
-    apb_xfer(1'b0, 12'h050, '0, 4'hF, value, err);
+    apb_xfer(1'b0, 12'h054, '0, 4'hF, value, err);
     check(err, "APB unmapped read");
     end_case();
 
@@ -950,7 +1042,7 @@ module tb_ctrl_regfile;
     apb_xfer(1'b1, 12'h000, 32'h1, 4'hF, value, err);
     check(err && value == 0, $sformatf("read-only ID write returns 0x%08x", value));
     apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
-    apb_xfer(1'b0, 12'h050, '0, 4'hF, value, err);
+    apb_xfer(1'b0, 12'h054, '0, 4'hF, value, err);
     check(err && value == 0, $sformatf("unmapped read returns 0x%08x", value));
     apb_xfer(1'b0, 12'h000, '0, 4'hF, value, err);
     apb_xfer(1'b1, 12'h014, 32'h3, 4'hF, value, err);
@@ -1277,12 +1369,202 @@ module tb_ctrl_regfile;
     end
     end_case();
 
+    begin_case("START_ERR and the order of transparent START refusals");
+    expect_read(REG_START_ERR, 32'h0, "START_ERR idle");
+    if (cmb_cfg_pkg::HAS_TRANSPARENT) begin
+      // Every cause at once: the ROM run goes first, and without the ROM
+      // option the START is refused before its MODE is looked at
+      expect_write(REG_MODE, M_TRANSPARENT | M_ROM | M_STOP | M_RETEST, 1'b0, "MODE");
+      expect_start_refused(32'h1, cmb_cfg_pkg::HAS_ROM ? ERR_T_ROM : 4'h0, "ROM, stop, retest");
+      // Stop mode before retest, then retest alone
+      expect_write(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH | M_STOP | M_RETEST, 1'b0, "MODE");
+      if (cmb_cfg_pkg::HAS_DIAG) begin
+        expect_start_refused(32'h1, ERR_T_STOP, "stop and retest");
+      end
+      expect_write(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH | M_RETEST, 1'b0, "MODE");
+      if (cmb_cfg_pkg::HAS_REPAIR) begin
+        expect_start_refused(32'h1, ERR_T_RETEST, "retest");
+      end
+
+      // A CTRL write with two commands and a START met by a busy unit leave
+      // START_ERR as it was
+      begin
+        automatic
+        logic [3:0]
+        kept = cmb_cfg_pkg::HAS_REPAIR ? ERR_T_RETEST
+                                   : cmb_cfg_pkg::HAS_DIAG ? ERR_T_STOP
+                                   : cmb_cfg_pkg::HAS_ROM ? ERR_T_ROM : 4'h0;
+        expect_write(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH | M_STOP, 1'b0, "MODE");
+        expect_start_refused(32'h3, kept, "START with ABORT");
+        expect_write(OWNER_ADDR, 32'h1, 1'b0, "LOAD");
+        expect_start_refused(32'h1, kept, "owner busy");
+        repeat (OWNER_BUSY_CYCLES) @(negedge clk);
+        rd(REG_STATUS, value, err);
+        check(!value[18], "owner idle again");
+      end
+
+      // An accepted transparent START clears START_ERR. Refused writes while
+      // busy leave it.
+      expect_write(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH, 1'b0, "MODE");
+      expect_read(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH, "MODE transparent March C-");
+      check(mode.transparent && mode.alg == ALG_TRANS_MARCH_CM, "mode output");
+      start_seen = 0;
+      expect_write(REG_CTRL, 32'h1, 1'b0, "transparent START");
+      @(negedge clk);
+      seq_busy = 1'b1;
+      check(start_seen == 1, "one start pulse");
+      expect_read(REG_START_ERR, 32'h0, "START_ERR after the accepted START");
+      expect_write(REG_MODE, M_TRANSPARENT | M_STOP, 1'b1, "MODE while busy");
+      expect_start_refused(32'h1, 4'h0, "START while busy");
+      finish_run(ERR_NONE, 1'b0);
+      expect_read(REG_STATUS, 32'h5, "transparent run done");
+      expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
+    end else begin
+      // Without the option bit 17 reads 0 and the START is accepted
+      expect_write(REG_MODE, M_TRANSPARENT | M_TRANS_MARCH | M_STOP | M_RETEST, 1'b0, "MODE");
+      expect_read(REG_MODE,
+                  M_TRANS_MARCH | (cmb_cfg_pkg::HAS_DIAG ? M_STOP : 32'h0)
+                  | (cmb_cfg_pkg::HAS_REPAIR ? M_RETEST : 32'h0),
+                  "MODE without bit 17");
+      check(!mode.transparent, "transparent output 0");
+      start_seen = 0;
+      expect_write(REG_CTRL, 32'h1, 1'b0, "START");
+      @(negedge clk);
+      seq_busy = 1'b1;
+      check(start_seen == 1, "one start pulse");
+      finish_run(ERR_NONE, 1'b0);
+      expect_read(REG_START_ERR, 32'h0, "START_ERR");
+      expect_write(REG_MODE, 32'h0, 1'b0, "MODE");
+    end
+    end_case();
+
+    begin_case("wrapper word block");
+    if (cmb_cfg_pkg::HAS_TRANSPARENT) begin
+      automatic int requests;
+      automatic int top = N - 1;
+      // Signatures and TSTATE of the first and last instance, one request
+      // each with word and instance from the address
+      foreach (set_lost[i]) set_lost[i] = 1'b0;
+      @(negedge clk);
+      set_lost[top] = 1'b1;
+      @(negedge clk);
+      set_lost = '0;
+      for (int pick = 0; pick < 2; pick++) begin
+        automatic int i = pick == 0 ? 0 : top;
+        for (int w = 0; w < 16; w++) begin
+          automatic logic [REG_ADDR_W-1:0] addr = REG_TRANS_BASE + 10'(16 * i + w);
+          automatic bit used = (w < 5) || (w >= 8 && w < 13) || (w == 15);
+          automatic
+          logic [31:0]
+          want = !used ? 32'h0 : (w == 15) ? 32'(i == top) : word_value(
+              i, w
+          );
+          if (i == 1 && w == int'(LIVE_WORD)) continue;
+          word_read(addr, value, err, requests);
+          check(!err && value == want, $sformatf(
+                "read 0x%03x: 0x%08x err %0d, expected 0x%08x", addr, value, err, want));
+          check(requests == (used ? 1 : 0), $sformatf("read 0x%03x: %0d requests", addr, requests));
+          if (requests == 1) begin
+            check(
+                word_reqs[0].word == 4'(w) && word_reqs[0].inst == INST_W'(i)
+                  && !word_reqs[0].lost_clear && !word_reqs[0].clear,
+                $sformatf(
+                "read 0x%03x: request word %0d inst %0d", addr, word_reqs[0].word, word_reqs[0].inst
+                ));
+            check(word_req_cycles[0] == last_served + 1 + F,
+                  "request at the wrappers in s + 1 + F");
+          end
+          // Signatures refuse writes, the other words take them
+          wr(addr, 32'h0, err);
+          check(err == (used && w != 15), $sformatf("write 0x%03x err %0d", addr, err));
+        end
+      end
+
+      // A read returns the word of cycle s + 1 + FABRIC_LAT
+      if (N > 1) begin
+        repeat (3) begin
+          rd(REG_TRANS_BASE + 10'(16 + LIVE_WORD), value, err);
+          check(!err && live_seen.exists(last_served + 1 + F
+                ) && value == live_seen[last_served+1+F], $sformatf(
+                "live word read 0x%08x, word of cycle %0d 0x%08x",
+                value,
+                last_served + 1 + F,
+                live_seen[last_served+1+F]
+                ));
+        end
+      end
+
+      // FAIL_COUNT reads carry their own word
+      word_read(REG_FAIL_COUNT + 10'(top), value, err, requests);
+      check(
+          requests == 1 && word_reqs[0].word == WORD_FAIL_COUNT
+            && word_reqs[0].inst == INST_W'(top),
+          "FAIL_COUNT request word");
+
+      // TSTATE: a 0 writes nothing, a 1 clears the bit in s + 1 + FABRIC_LAT,
+      // also while a run is busy
+      word_reqs.delete();
+      wr(REG_TRANS_BASE + 10'(16 * top + 15), 32'hFFFF_FFFE, err);
+      repeat (2) @(negedge clk);
+      check(!err && word_reqs.size() == 0 && lost[top], "TSTATE write of 0");
+      expect_write(REG_CTRL, 32'h1, 1'b0, "START");
+      @(negedge clk);
+      seq_busy = 1'b1;
+      word_reqs.delete();
+      word_req_cycles.delete();
+      wr(REG_TRANS_BASE + 10'(16 * top + 15), 32'h1, err);
+      repeat (2) @(negedge clk);
+      check(!err, "TSTATE write while busy accepted");
+      check(
+          word_reqs.size() == 1 && word_reqs[0].lost_clear && word_reqs[0].valid
+            && word_reqs[0].word == WORD_TSTATE && word_reqs[0].inst == INST_W'(top),
+          "one content-lost clear for the instance");
+      check(word_req_cycles.size() == 1 && word_req_cycles[0] == last_served + 1 + F,
+            "clear at the wrappers in s + 1 + F");
+      check(!lost[top], "content-lost bit cleared");
+      expect_read(REG_TRANS_BASE + 10'(16 * top + 15), 32'h0, "TSTATE after the clear");
+      finish_run(ERR_NONE, 1'b0);
+
+      // Instances past the build read 0 and take writes without a request
+      if (N < 32) begin
+        for (int w = 0; w < 16; w += 5) begin
+          automatic logic [REG_ADDR_W-1:0] addr = REG_TRANS_BASE + 10'(16 * N + w);
+          word_read(addr, value, err, requests);
+          check(!err && value == 0 && requests == 0, $sformatf(
+                "read 0x%03x past the instances: 0x%08x err %0d, %0d requests",
+                addr,
+                value,
+                err,
+                requests
+                ));
+        end
+        word_reqs.delete();
+        wr(REG_TRANS_BASE + 10'(16 * N + 15), 32'h1, err);
+        repeat (2) @(negedge clk);
+        check(!err && word_reqs.size() == 0, "TSTATE write past the instances");
+        word_read(10'h3FF, value, err, requests);
+        check(!err && value == 0 && requests == 0, "read 0x3FF");
+      end
+    end else begin
+      automatic int requests;
+      for (int k = 0; k < 3; k++) begin
+        automatic logic [REG_ADDR_W-1:0] addr = k == 0 ? 10'h200 : k == 1 ? 10'h20F : 10'h3FF;
+        word_read(addr, value, err, requests);
+        check(err && value == 0 && requests == 0, $sformatf("read 0x%03x unmapped", addr));
+        word_reqs.delete();
+        wr(addr, 32'h1, err);
+        repeat (2) @(negedge clk);
+        check(err && word_reqs.size() == 0, $sformatf("write 0x%03x unmapped", addr));
+      end
+    end
+    end_case();
+
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
 
   initial begin
-    #200000;
+    #600000;
     $display("FAIL timeout");
     $display("%0d passed, %0d failed", n_pass, n_fail + 1);
     $finish;
