@@ -118,6 +118,8 @@ module cmb_collector_tb
   int fail_pct = 10;
   logic [NUM_INST-1:0] garbage = '0;  // instances failing on every read
   logic [NUM_INST-1:0] fail_mask = '1;
+  bit transparent_run = 0;  // wrappers compare by signature and keep no fail
+  int pop_cycles = 0;
 
   // log model
   int log_written = 0;  // records written to the log since the last clear
@@ -261,6 +263,7 @@ module cmb_collector_tb
       if (recs_in_flight != 0) error("idle with a record on its way");
     end
     if (hold) hold_cycles++;
+    if (pop != '0) pop_cycles++;
     if (hold_req != '0) wrap_hold_cycles++;
     pop_hist[cycle%RING]  = pop;
     send_hist[cycle%RING] = pop_send;
@@ -362,7 +365,7 @@ module cmb_collector_tb
       end
     end
     push_seq = slot_hist[(cycle-int'(PUSH_LAT)+RING)%RING];
-    if (push_seq >= 0) begin
+    if (push_seq >= 0 && !transparent_run) begin
       for (int i = 0; i < NUM_INST; i++) begin
         if (fails_of[push_seq][i]) begin
           if (wrap_q[i].size() >= int'(DEPTH))
@@ -396,8 +399,10 @@ module cmb_collector_tb
             for (int i = 0; i < NUM_INST; i++) begin
               if (fail_mask[i] && (garbage[i] || $urandom_range(99) < fail_pct)) begin
                 fails_of[next_slot][i] = 1'b1;
-                exp_seq.push_back(next_slot);
-                exp_inst.push_back(i);
+                if (!transparent_run) begin
+                  exp_seq.push_back(next_slot);
+                  exp_inst.push_back(i);
+                end
               end
             end
           end
@@ -465,7 +470,8 @@ module cmb_collector_tb
 
   task automatic start_run(input bit stop_en, input int stop_n, input int slots);
     mode.stop_en <= stop_en;
-    mode.stop_n  <= 4'(stop_n - 1);
+    mode.stop_n <= 4'(stop_n - 1);
+    mode.transparent <= transparent_run;
     stop_mode   = stop_en;
     aborted_run = 0;
     seq_aborted = 0;
@@ -483,6 +489,7 @@ module cmb_collector_tb
     hold_cycles = 0;
     wrap_hold_cycles = 0;
     stops = 0;
+    pop_cycles = 0;
     start_request = 1;
     tick();
     log_written = 0;
@@ -692,6 +699,28 @@ module cmb_collector_tb
       if ($urandom_range(3) == 0) garbage[$urandom_range(NUM_INST-1)] = 1'b1;
       full_run(read, fail, 1'($urandom_range(1)), $urandom_range(1, 16), $urandom_range(50, 300),
                1);
+    end
+    end_case();
+
+    // A transparent run: fail vectors reach the collector, which takes none of
+    // them, in count mode and with a stop mode that MODE cannot carry into
+    // such a run. The next run logs as usual.
+    case_name = "transparent_ignores_fails";
+    for (int stop_en = 0; stop_en < 2; stop_en++) begin
+      garbage = '1;
+      read_pct = 100;
+      fail_pct = 0;
+      transparent_run = 1;
+      full_run(100, 0, 1'(stop_en), 1, 200, 1);
+      if (pop_cycles != 0 || sends != 0 || drops != 0) error("fail taken in a transparent run");
+      if (hold_cycles != 0) error("hold raised in a transparent run");
+      if (stops != 0) error("stopped in a transparent run");
+      if (log_written != 0 || u_dut.overflow_r != '0 || u_dut.total_r != '0)
+        error("log counters moved in a transparent run");
+      transparent_run = 0;
+      garbage = '0;
+      full_run(90, 10, 1'(stop_en), 4, 200, 1);
+      if (stop_en == 0 && sends == 0) error("no record in the run after a transparent run");
     end
     end_case();
 
