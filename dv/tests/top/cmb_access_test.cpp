@@ -39,7 +39,8 @@ constexpr uint64_t kReservedMask = uint64_t(0x7F) << 37;
 uint32_t build_value(Harness& h) {
   return static_cast<uint32_t>(h.num_inst()) | (static_cast<uint32_t>(h.num_rom()) << 8) |
          (h.has_repair() ? 1u << 16 : 0u) | (h.has_diag() ? 1u << 17 : 0u) |
-         (h.has_rom() ? 1u << 18 : 0u) | (h.has_apb() ? 1u << 19 : 0u);
+         (h.has_rom() ? 1u << 18 : 0u) | (h.has_apb() ? 1u << 19 : 0u) |
+         (h.has_transparent() ? 1u << 20 : 0u);
 }
 
 bool run_ended(Harness& h, uint64_t cycles) {
@@ -248,7 +249,7 @@ void test_apb_timing() {
       {transfer_of(false, kCtrl), false, 0, "CTRL read"},
       {transfer_of(true, kUcodeLo, 0xA5A5F00D), false, 0, "UCODE_LO write"},
       {transfer_of(false, kUcodeLo), false, 0xA5A5F00D, "UCODE_LO read"},
-      {transfer_of(false, 0x014), true, 0, "unmapped read"},
+      {transfer_of(false, 0x015), true, 0, "unmapped read"},
       {transfer_of(true, kId, 1), true, 0, "ID write"},
       {transfer_of(true, kIrqEn, 0xA, 0x3), true, 0, "IRQ_EN write with PSTRB 0x3"},
       {transfer_of(false, kIrqEn, 0, 0x0), false, 0x5, "IRQ_EN read with PSTRB 0"},
@@ -369,8 +370,10 @@ void test_apb_refusals() {
   }
 
   // Unmapped words
-  for (const uint32_t addr : {0x014u, 0x01Fu, 0x043u, 0x05Fu, 0x065u, 0x073u, 0x077u, 0x0C9u, 0x0E3u, 0x0F0u,
-                              0x180u, 0x200u, 0x3FFu}) {
+  std::vector<uint32_t> holes = {0x015u, 0x01Fu, 0x043u, 0x05Fu, 0x065u, 0x073u, 0x077u,
+                                 0x0C9u, 0x0E3u, 0x0F0u, 0x180u};
+  if (!h->has_transparent()) holes.insert(holes.end(), {0x200u, 0x3FFu});
+  for (const uint32_t addr : holes) {
     expect_refusal(trace, {transfer_of(false, addr), kIrqEn, "read of unmapped " + hex(addr)});
     expect_refusal(trace, {transfer_of(true, addr, 0xFFFFFFFF), kIrqEn, "write of unmapped " + hex(addr)});
   }
@@ -457,7 +460,7 @@ void test_apb_back_to_back() {
     items.push_back({transfer_of(false, kIrqEn), false, enable});
     items.push_back({transfer_of(false, kId), false, kIdValue});
     items.push_back({transfer_of(true, kId, 0), true, 0});
-    items.push_back({transfer_of(false, 0x3FF), true, 0});
+    items.push_back({transfer_of(false, 0x015), true, 0});
     items.push_back({transfer_of(true, kIrqEn, ~enable & 0xF, 0x7), true, 0});
     items.push_back({transfer_of(false, kIrqEn), false, enable});
     items.push_back({transfer_of(true, kUcodeLo, 0x1000 + k), false, 0});

@@ -27,7 +27,7 @@ namespace {
 
 // REGISTERS AND FIELDS
 constexpr uint32_t kLoadBits = 0xFFCu;  // FUSE_STATUS bits that only i_por_n clears
-constexpr uint32_t kBuildDefault = 0x000F0108;
+constexpr uint32_t kBuildDefault = 0x001F0108;
 constexpr uint32_t kPolyReset = 0x04C11DB7;
 constexpr uint32_t kMapWords = 0x400;
 constexpr uint64_t kBlankLoad = 2562;  // blank load attempt at the reset values
@@ -35,7 +35,7 @@ constexpr int kPortDataW = 144;        // DATA_W_MAX, bits per instance on the d
 
 // Word addresses of the default build's register map
 bool mapped(uint32_t addr) {
-  if (addr <= 0x013) return true;                   // ID to BYTE_MASK
+  if (addr <= 0x014) return true;                   // ID to START_ERR
   if (addr >= 0x020 && addr <= 0x042) return true;  // FAIL_COUNT and log counters
   if (addr >= 0x060 && addr <= 0x064) return true;  // analysis
   if (addr >= 0x070 && addr <= 0x072) return true;  // chain control
@@ -43,7 +43,8 @@ bool mapped(uint32_t addr) {
   if (addr >= 0x0C0 && addr <= 0x0C8) return true;  // fuses
   if (addr >= 0x0E0 && addr <= 0x0E2) return true;  // ROM control
   if (addr >= 0x0E8 && addr <= 0x0EF) return true;  // ROM_SIG and ROM_EXP
-  return addr >= 0x100 && addr <= 0x17F;            // LOG_REC
+  if (addr >= 0x100 && addr <= 0x17F) return true;  // LOG_REC
+  return addr >= 0x200 && addr <= 0x3FF;            // transparent run words
 }
 
 // APB
@@ -229,7 +230,7 @@ void test_apb_strobes() {
           id.rdata);
     const ApbBfm::Transfer write = send_unaligned(*h, {true, kIrqEn, 0x8 | low}, low);
     check(served(write) && read_ok(*h, Master::kApb, kIrqEn) == (0x8 | low), "IRQ_EN write at byte offset %u", low);
-    check(rejected(send_unaligned(*h, {false, 0x014}, low)), "unmapped 0x014 at byte offset %u not refused", low);
+    check(rejected(send_unaligned(*h, {false, 0x015}, low)), "unmapped 0x015 at byte offset %u not refused", low);
     const ApbBfm::Transfer partial = send_unaligned(*h, {true, kCtrl, kStart, 0x7}, low);
     check(rejected(partial), "CTRL.START with PSTRB 0x7 at byte offset %u not refused", low);
   }
@@ -647,6 +648,13 @@ std::map<uint32_t, uint32_t> reset_values(Harness& h, uint32_t irq_status, uint3
   values[kFuseImage] = fuse_image;
   values[kMisrPoly] = kPolyReset;
   values[kRomSel] = (1u << h.num_rom()) - 1;
+  for (int i = 0; i < h.num_inst(); ++i) {
+    const uint32_t lanes = (static_cast<uint32_t>(h.shape(i).width) + 31) / 32;
+    for (uint32_t k = 0; k < lanes; ++k) {
+      values[0x200 + 16 * i + k] = 0xFFFFFFFF;
+      values[0x208 + 16 * i + k] = 0xFFFFFFFF;
+    }
+  }
   return values;
 }
 
@@ -1165,8 +1173,8 @@ void test_register_map() {
   expect_quiet(*seen, "writes to unmapped addresses");
   compare_map(read_map(*h), before, "after writes to unmapped addresses");
 
-  for (const uint32_t addr : {0x014u, 0x043u, 0x05Fu, 0x065u, 0x073u, 0x077u, 0x0BFu, 0x0C9u, 0x0E3u, 0x0F0u, 0x180u,
-                              0x200u, 0x3FFu}) {
+  for (const uint32_t addr : {0x015u, 0x043u, 0x05Fu, 0x065u, 0x073u, 0x077u, 0x0BFu, 0x0C9u, 0x0E3u, 0x0F0u, 0x180u,
+                              0x1FFu}) {
     expect_read_refused(*h, Master::kTap, addr);
     expect_write_refused(*h, Master::kTap, addr, 0x1, "(unmapped)");
   }

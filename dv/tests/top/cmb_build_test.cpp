@@ -23,13 +23,13 @@ struct BuildFacts {
   std::string name;
   uint32_t num_inst;
   uint32_t num_rom;
-  uint32_t options;  // HAS_REPAIR, HAS_DIAG, HAS_ROM, HAS_APB in bits 0 to 3
+  uint32_t options;  // HAS_REPAIR, HAS_DIAG, HAS_ROM, HAS_APB, HAS_TRANSPARENT in bits 0 to 4
   uint32_t fabric_lat;
   std::vector<std::pair<uint32_t, uint32_t>> shapes;  // depth x width of the leading instances
 };
 
 const BuildFacts kLean{"lean", 3, 1, 0x0, 1, {{1024, 32}, {384, 16}, {256, 72}}};
-const BuildFacts kMax{"max", 32, 4, 0xF, 2, {{65536, 144}}};
+const BuildFacts kMax{"max", 32, 4, 0x1F, 2, {{65536, 144}}};
 const BuildFacts* build = nullptr;
 
 bool is_lean() { return build == &kLean; }
@@ -594,7 +594,7 @@ void test_tap_and_reset() {
   write_ok(*h, kToggleBudget, 0xFFFF);
   write_ok(*h, kByteMask, 0x3FFFF);
   expect_write_refused(*h, kId, 0);
-  expect_read_refused(*h, 0x3FF);
+  expect_read_refused(*h, 0x015);
 
   // Microcode through the TAP: it survives the core reset
   const std::vector<uint64_t> program = {

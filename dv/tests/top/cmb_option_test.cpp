@@ -23,13 +23,15 @@ namespace {
 constexpr uint32_t kStopEn = 1u << 11;
 constexpr uint32_t kStopN = 0xFu << 12;
 constexpr uint32_t kRetest = 1u << 16;
+constexpr uint32_t kTransparent = 1u << 17;
+constexpr uint32_t kStartErr = 0x014;
 
 // Default build, BUILD with every option: 8 instances, 1 ROM
-constexpr uint32_t kBuildAll = 0x000F0108;
+constexpr uint32_t kBuildAll = 0x001F0108;
 
 // OPTIONS
-enum Option { kRepair = 0, kDiag = 1, kRom = 2, kApb = 3 };
-const char* const kVariantNames[4] = {"no_repair", "no_diag", "no_rom", "no_apb"};
+enum Option { kRepair = 0, kDiag = 1, kRom = 2, kApb = 3, kTrans = 4 };
+const char* const kVariantNames[5] = {"no_repair", "no_diag", "no_rom", "no_apb", "no_transparent"};
 
 struct Range {
   uint32_t first;
@@ -37,11 +39,12 @@ struct Range {
 };
 
 // Register ranges that each option removes
-const std::vector<Range> kUnmapped[4] = {
-    {{0x060, 0x0DF}, {0x200, 0x27F}},
+const std::vector<Range> kUnmapped[5] = {
+    {{0x060, 0x0DF}},
     {{0x040, 0x05F}, {0x100, 0x1FF}},
     {{0x0E0, 0x0FF}},
     {},
+    {{0x200, 0x3FF}},
 };
 
 // PORT WATCH
@@ -155,6 +158,7 @@ Option absent_option(Harness& h) {
   if (!h.has_repair()) return kRepair;
   if (!h.has_diag()) return kDiag;
   if (!h.has_rom()) return kRom;
+  if (!h.has_transparent()) return kTrans;
   return kApb;
 }
 
@@ -297,10 +301,11 @@ void test_absent(uint64_t seed) {
   }
 
   // MODE keeps the fields of the options that remain
-  const uint32_t mode_all = kMarchCm | kStopEn | kStopN | kRetest;
+  const uint32_t mode_all = kMarchCm | kStopEn | kStopN | kRetest | kTransparent;
   uint32_t mode_want = mode_all;
   if (option == kRepair) mode_want &= ~kRetest;
   if (option == kDiag) mode_want &= ~(kStopEn | kStopN);
+  if (option == kTrans) mode_want &= ~kTransparent;
   write_ok(h, kMode, mode_all);
   const uint32_t mode = read_ok(h, kMode);
   check(mode == mode_want, "MODE 0x%08x after writing 0x%08x, expected 0x%08x", mode, mode_all,
@@ -379,6 +384,20 @@ void test_absent(uint64_t seed) {
       check(wrong == 0, "%d functional ROM reads not passed through, idle or in reset", wrong);
       break;
     }
+    case kTrans: {
+      // Bit 17 reads 0, so a START that would be refused for a transparent
+      // run with stop mode and retest runs as an ordinary one
+      check(read_ok(h, kStartErr) == 0, "START_ERR not 0");
+      write_ok(h, kInstSel, 0x8);
+      write_ok(h, kMode, kMarchCm | kStopEn | kTransparent);
+      check(read_ok(h, kMode) == (kMarchCm | kStopEn), "MODE keeps bit 17");
+      const RegResult start = h.reg(true, kCtrl, kStart);
+      check(start.ok(), "START with MODE bit 17 written refused");
+      const RunResult run = h.wait_done(200000, h.cycle());
+      check(!run.timeout && (run.status & kStError) == 0, "March C- STATUS 0x%08x", run.status);
+      check(read_ok(h, kStartErr) == 0, "START_ERR not 0 after the run");
+      break;
+    }
     case kApb: {
       // Stray APB traffic: every transfer ends in its access cycle with an error
       const uint32_t before_irq = read_ok(h, kIrqEn);
@@ -435,8 +454,8 @@ void test_absent(uint64_t seed) {
 int main(int argc, char** argv) {
   const Option option = [] {
     Harness probe(1);
-    const int absent =
-        !probe.has_repair() + !probe.has_diag() + !probe.has_rom() + !probe.has_apb();
+    const int absent = !probe.has_repair() + !probe.has_diag() + !probe.has_rom() +
+                       !probe.has_apb() + !probe.has_transparent();
     if (absent != 1 || probe.num_inst() != 8) {
       std::printf("FAIL option_build (%d options absent, %d instances; expected the default build "
                   "with one option left out)\n0 passed, 1 failed\n",

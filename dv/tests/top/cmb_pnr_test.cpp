@@ -19,7 +19,7 @@ namespace {
 // Instance shapes of the specification's build table, in instance order
 const std::vector<std::pair<uint32_t, uint32_t>> kShapes = {
     {256, 32}, {256, 32}, {256, 32}, {64, 21}, {64, 21}, {128, 64}, {128, 64}, {2048, 39}};
-constexpr uint32_t kBuildValue = 0x000B0108;  // 8 SRAMs, 1 ROM port, repair, diagnostics, APB
+constexpr uint32_t kBuildValue = 0x001B0108;  // 8 SRAMs, 1 ROM port, repair, diagnostics, APB, transparent runs
 
 // The analysis and fuse bits of STATUS depend on the repair flow, which these
 // runs do not check. repair_valid is compared with its pin instead.

@@ -34,7 +34,7 @@ void test_reg_access(Master via) {
   check(read_ok(*h, via, kId) == kIdValue, "ID");
   const uint32_t build = (h->num_inst() & 0x3F) | ((h->num_rom() & 7) << 8) |
                          (h->has_repair() << 16) | (h->has_diag() << 17) | (h->has_rom() << 18) |
-                         (h->has_apb() << 19);
+                         (h->has_apb() << 19) | (h->has_transparent() << 20);
   const uint32_t build_read = read_ok(*h, via, kBuild);
   check(build_read == build, "BUILD 0x%08x expected 0x%08x", build_read, build);
 
@@ -69,7 +69,9 @@ void test_reg_access(Master via) {
   check(read_ok(*h, via, kUcodeHi) == 0x1234, "UCODE_HI holding register");
 
   // Unmapped and read-only
-  for (const uint32_t addr : {0x014u, 0x01Fu, 0x3FFu}) {
+  std::vector<uint32_t> holes = {0x015u, 0x01Fu};
+  if (!h->has_transparent()) holes.push_back(0x3FFu);
+  for (const uint32_t addr : holes) {
     const RegResult read = h->reg(via, false, addr);
     check(read.done && read.error, "read of unmapped 0x%03x not refused", addr);
     expect_write_refused(*h, via, addr, 0);
