@@ -24,6 +24,7 @@ core/cmb_tap_regs.sv
 wrap/cmb_wrap_addr.sv
 wrap/cmb_wrap_bg.sv
 wrap/cmb_wrap_cmp.sv
+wrap/cmb_wrap_trans.sv
 wrap/cmb_wrap_fifo.sv
 wrap/cmb_wrapper.sv
 diag/cmb_fail_log.sv

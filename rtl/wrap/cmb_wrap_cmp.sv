@@ -17,7 +17,8 @@ module cmb_wrap_cmp
 
     input logic [DATA_W_MAX-1:0] i_rdata,
     input logic [DATA_W_MAX-1:0] i_cmp_mask,
-    input logic                  i_count_clear, // START accepted
+    input logic                  i_count_clear,  // START accepted
+    input logic                  i_check_fail,   // signature check, with compare 1
 
     output logic                       o_fail_flag,
     output logic                       o_cmp_valid,
@@ -126,7 +127,7 @@ module cmb_wrap_cmp
     end else begin
       c2_valid_r <= c1_valid_r;
       c2_clear_r <= c1_clear_r;
-      c2_flag_r  <= |c1_diff_r;
+      c2_flag_r  <= (|c1_diff_r) || i_check_fail;
       c2_bits_r  <= c1_diff_r;
     end
   end
@@ -173,8 +174,14 @@ module cmb_wrap_cmp
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_flag_on_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_flag_r |-> c2_valid_r)
-  else $error("cmb_wrap_cmp: fail flag on a slot without compare");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c2_flag_r && !c2_valid_r) |-> $past(
+      i_check_fail
+  ))
+  else $error("cmb_wrap_cmp: fail flag on a slot without compare or check");
+
+  a_check_apart_from_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_fail |-> !c1_valid_r)
+  else $error("cmb_wrap_cmp: signature check in the slot of a compare read");
 
   a_count_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

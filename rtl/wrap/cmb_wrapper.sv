@@ -4,6 +4,7 @@ module cmb_wrapper
 #(
     parameter int unsigned INST_IDX = 0,
     parameter bit HAS_DIAG = cmb_cfg_pkg::HAS_DIAG,
+    parameter bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT,
     localparam int unsigned NUM_BYTES = DATA_W_MAX / 8
 ) (
     input logic i_clk,
@@ -31,7 +32,7 @@ module cmb_wrapper
     input  logic        i_pop_send,
     output fail_entry_t o_rec,
 
-    // FAIL_COUNT reads and clear
+    // word reads, FAIL_COUNT clear, TSTATE clear
     input  cnt_req_t                   i_cnt_req,
     output logic     [WRAP_WORD_W-1:0] o_cnt,
 
@@ -73,6 +74,7 @@ module cmb_wrapper
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned COL_W = $clog2(COLMUX);
   localparam int unsigned AW = BANK_W + ROW_W + COL_W;
+  localparam int unsigned LANES = (WIDTH + TSIG_W - 1) / TSIG_W;
 
   // Every wrapper pads its receive stage up to the largest read latency, so
   // all results leave WRAP_FLAG_LAT cycles after the slot arrives.
@@ -112,16 +114,21 @@ module cmb_wrapper
 
   // MODE AND MASK REGISTERS
   logic test_mode_r;
+  logic ecc_bypass_r;
   logic [NUM_BYTES-1:0] byte_mask_r;
   logic [DATA_W_MAX-1:0] byte_enable;
 
+  // A transparent run reads and writes through the ECC, so that every word
+  // keeps valid check bits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      test_mode_r <= 1'b0;
-      byte_mask_r <= '1;
+      test_mode_r  <= 1'b0;
+      ecc_bypass_r <= 1'b0;
+      byte_mask_r  <= '1;
     end else begin
-      test_mode_r <= i_test_mode;
-      byte_mask_r <= i_byte_mask;
+      test_mode_r  <= i_test_mode;
+      ecc_bypass_r <= ECC && i_test_mode && !(HAS_TRANSPARENT && i_transparent);
+      byte_mask_r  <= i_byte_mask;
     end
   end
 
@@ -157,6 +164,8 @@ module cmb_wrapper
   logic      dec_live;
   op_kind_e  dec_kind_r;
   logic      dec_clear_r;
+  tmode_e    dec_tmode_r;
+  logic      dec_check_r;
   mem_addr_t dec_addr_r;
   bg_t       dec_bg_r;
   logic      dec_pol_r;
@@ -182,9 +191,13 @@ module cmb_wrapper
     if (!i_rst_n) begin
       dec_kind_r  <= OP_IDLE;
       dec_clear_r <= 1'b0;
+      dec_tmode_r <= TM_OFF;
+      dec_check_r <= 1'b0;
     end else begin
       dec_kind_r  <= (rcv_member && dec_live) ? rcv_slot.kind : OP_IDLE;
       dec_clear_r <= rcv_slot.clear;
+      dec_tmode_r <= HAS_TRANSPARENT ? rcv_slot.tmode : TM_OFF;
+      dec_check_r <= HAS_TRANSPARENT && rcv_member && (rcv_slot.tmode == TM_CHECK);
     end
   end
 
@@ -201,6 +214,11 @@ module cmb_wrapper
   logic                       stim_we_r;
   logic                       stim_cmp_r;
   logic                       stim_clear_r;
+  logic                       stim_trans_read_r;
+  logic                       stim_trans_cmp_r;
+  logic                       stim_trans_write_r;
+  tmode_e                     stim_tmode_r;
+  logic                       stim_check_r;
   logic      [ADDR_W_MAX-1:0] stim_addr_r;
   logic      [DATA_W_MAX-1:0] stim_wdata_r;
   logic      [DATA_W_MAX-1:0] stim_wmask_r;
@@ -224,11 +242,23 @@ module cmb_wrapper
       stim_we_r    <= 1'b0;
       stim_cmp_r   <= 1'b0;
       stim_clear_r <= 1'b0;
+      stim_trans_read_r <= 1'b0;
+      stim_trans_cmp_r <= 1'b0;
+      stim_trans_write_r <= 1'b0;
+      stim_tmode_r <= TM_OFF;
+      stim_check_r <= 1'b0;
     end else begin
-      stim_ce_r    <= (dec_kind_r != OP_IDLE);
-      stim_we_r    <= (dec_kind_r == OP_WRITE);
-      stim_cmp_r   <= (dec_kind_r == OP_READ);
+      stim_ce_r <= (dec_kind_r != OP_IDLE);
+      stim_we_r <= (dec_kind_r == OP_WRITE);
+      stim_cmp_r <= (dec_kind_r == OP_READ) && (dec_tmode_r == TM_OFF);
       stim_clear_r <= dec_clear_r;
+      stim_trans_read_r <= (dec_tmode_r == TM_PREDICT || dec_tmode_r == TM_TEST)
+          && (dec_kind_r == OP_READ || dec_kind_r == OP_READ_NCMP);
+      stim_trans_cmp_r <= (dec_tmode_r == TM_PREDICT || dec_tmode_r == TM_TEST)
+          && (dec_kind_r == OP_READ);
+      stim_trans_write_r <= (dec_tmode_r == TM_TEST) && (dec_kind_r == OP_WRITE);
+      stim_tmode_r <= dec_tmode_r;
+      stim_check_r <= dec_check_r;
     end
   end
 
@@ -245,13 +275,66 @@ module cmb_wrapper
     end
   end
 
+  // TRANSPARENT RUNS
+  logic [DATA_W_MAX-1:0] keep_data;
+  logic [DATA_W_MAX-1:0] test_wdata;
+  logic check_fail;
+  logic [LANES-1:0][TSIG_W-1:0] sig_pred;
+  logic [LANES-1:0][TSIG_W-1:0] sig_test;
+  logic content_lost;
+  logic word_addressed;
+
+  assign word_addressed = i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX);
+
+  if (HAS_TRANSPARENT) begin : g_trans
+    cmb_wrap_trans #(
+        .INST_IDX(INST_IDX)
+    ) u_trans (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_por_n      (i_por_n),
+        .i_test_arrive(i_member && (i_slot.tmode == TM_TEST)),
+        .i_read       (stim_trans_read_r),
+        .i_cmp        (stim_trans_cmp_r),
+        .i_write      (stim_trans_write_r),
+        .i_tmode      (stim_tmode_r),
+        .i_check      (stim_check_r),
+        .i_clear      (stim_clear_r),
+        .i_pol        (stim_pol_r),
+        .i_addr       (stim_fields_r),
+        .i_bg         (stim_bg_r),
+        .i_rdata      (i_mem_rdata),
+        .i_cmp_mask   (byte_enable & WIDTH_MASK),
+        .o_write_data (keep_data),
+        .o_check_fail (check_fail),
+        .i_lost_clear (word_addressed && i_cnt_req.lost_clear && (i_cnt_req.word == WORD_TSTATE)),
+        .o_sig_pred   (sig_pred),
+        .o_sig_test   (sig_test),
+        .o_lost       (content_lost)
+    );
+  end else begin : g_no_trans
+    logic unused_trans;
+
+    assign unused_trans = ^{i_transparent, i_cnt_req.lost_clear, stim_trans_read_r,
+                            stim_trans_cmp_r, stim_tmode_r, stim_check_r};
+    assign keep_data = '0;
+    assign check_fail = 1'b0;
+    assign sig_pred = '0;
+    assign sig_test = '0;
+    assign content_lost = 1'b0;
+  end
+
+  // The content of a test pass write is selected behind the stimulus
+  // register, because the background path into it has little slack left.
+  assign test_wdata = stim_trans_write_r ? keep_data : stim_wdata_r;
+
   // TEST AND FUNCTIONAL MUX
   assign o_mem_ce = test_mode_r ? stim_ce_r : i_fn_ce;
   assign o_mem_we = test_mode_r ? stim_we_r : i_fn_we;
   assign o_mem_addr = test_mode_r ? stim_addr_r : (i_fn_addr & ADDR_MASK);
-  assign o_mem_wdata = test_mode_r ? stim_wdata_r : (i_fn_wdata & WIDTH_MASK);
+  assign o_mem_wdata = test_mode_r ? test_wdata : (i_fn_wdata & WIDTH_MASK);
   assign o_mem_wmask = test_mode_r ? stim_wmask_r : (i_fn_wmask & WIDTH_MASK);
-  assign o_mem_ecc_bypass = ECC ? test_mode_r : 1'b0;
+  assign o_mem_ecc_bypass = ecc_bypass_r;
   assign o_fn_rdata = i_mem_rdata;
   assign o_test_mode = test_mode_r;
 
@@ -272,6 +355,7 @@ module cmb_wrapper
       .i_rdata      (i_mem_rdata),
       .i_cmp_mask   (byte_enable & WIDTH_MASK),
       .i_count_clear(i_cnt_req.clear),
+      .i_check_fail (check_fail),
       .o_fail_flag  (o_fail_flag),
       .o_cmp_valid  (o_cmp_valid),
       .o_cmp_bits   (o_cmp_bits),
@@ -281,16 +365,26 @@ module cmb_wrapper
       .o_fail_count (fail_count)
   );
 
-  // COUNT READ
+  // WORD READ
   // Only the addressed wrapper answers, so the OR tree above needs no select.
+  logic [WRAP_WORD_W-1:0] word_nxt;
   logic [WRAP_WORD_W-1:0] cnt_r;
+
+  always_comb begin
+    word_nxt = '0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      if (i_cnt_req.word == WORD_SIG_PRED + WRAP_WORD_IDX_W'(k)) word_nxt = sig_pred[k];
+      if (i_cnt_req.word == WORD_SIG_TEST + WRAP_WORD_IDX_W'(k)) word_nxt = sig_test[k];
+    end
+    if (i_cnt_req.word == WORD_FAIL_COUNT) word_nxt = WRAP_WORD_W'(fail_count);
+    if (i_cnt_req.word == WORD_TSTATE) word_nxt = WRAP_WORD_W'(content_lost);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_r <= '0;
     end else begin
-      cnt_r <= (i_cnt_req.valid && (32'(i_cnt_req.inst) == INST_IDX)
-                && (i_cnt_req.word == WORD_FAIL_COUNT)) ? WRAP_WORD_W'(fail_count) : '0;
+      cnt_r <= word_addressed ? word_nxt : '0;
     end
   end
 
@@ -303,7 +397,7 @@ module cmb_wrapper
     ) u_fifo (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_push    (o_fail_flag),
+        .i_push    (o_fail_flag && o_cmp_valid),
         .i_addr    (o_cmp_addr),
         .i_bits    (o_cmp_bits),
         .i_pop     (i_pop),
@@ -335,9 +429,6 @@ module cmb_wrapper
 
   assign o_repair = repair_r;
 
-  logic unused_transparent;
-  assign unused_transparent = ^{i_transparent, i_cnt_req.lost_clear, rcv_slot.tmode};
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_test_access_in_functional :
@@ -358,7 +449,7 @@ module cmb_wrapper
 
   a_write_data_in_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stim_we_r |-> (((stim_wdata_r | stim_wmask_r) & ~WIDTH_MASK) == '0))
+    stim_we_r |-> (((test_wdata | stim_wmask_r) & ~WIDTH_MASK) == '0))
   else $error("cmb_wrapper %0d: write data above the instance width", INST_IDX);
 
   a_count_only_addressed :
@@ -367,8 +458,21 @@ module cmb_wrapper
   else $error("cmb_wrapper %0d: count answered without its read", INST_IDX);
 
   a_flag_with_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail_flag |-> o_cmp_valid)
-  else $error("cmb_wrapper %0d: fail flag without a compare read", INST_IDX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fail_flag && !o_cmp_valid) |-> $past(
+      check_fail
+  ))
+  else $error("cmb_wrapper %0d: fail flag without a compare read or check", INST_IDX);
+
+  a_no_compare_in_transparent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stim_cmp_r || stim_trans_read_r) |-> !(stim_cmp_r && stim_trans_read_r))
+  else $error("cmb_wrapper %0d: transparent read sent to the compare", INST_IDX);
+
+  a_bypass_off_in_transparent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_transparent
+  ) |-> (!o_mem_ecc_bypass || !HAS_TRANSPARENT))
+  else $error("cmb_wrapper %0d: ECC bypassed in a transparent run", INST_IDX);
 `endif
 
 endmodule
