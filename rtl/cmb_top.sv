@@ -314,7 +314,9 @@ module cmb_top
   assign o_fail = status.fail;
 
   // SEQUENCER AND SCHEDULER
-  cmb_sequencer u_sequencer (
+  cmb_sequencer #(
+      .HAS_TRANSPARENT(HAS_TRANSPARENT)
+  ) u_sequencer (
       .i_clk          (i_clk),
       .i_rst_n        (core_rst_n),
       .i_start        (seq_start),
@@ -397,7 +399,7 @@ module cmb_top
   );
 
   // FAIL COUNT TREES
-  cnt_req_t [NUM_INST-1:0]                 wrap_cnt_req;
+  cnt_req_t [NUM_INST-1:0]                  wrap_cnt_req;
   logic     [NUM_INST-1:0][WRAP_WORD_W-1:0] wrap_cnt;
 
   cmb_fanout_tree #(
@@ -437,8 +439,9 @@ module cmb_top
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wrap
     cmb_wrapper #(
-        .INST_IDX(i),
-        .HAS_DIAG(HAS_DIAG)
+        .INST_IDX       (i),
+        .HAS_DIAG       (HAS_DIAG),
+        .HAS_TRANSPARENT(HAS_TRANSPARENT)
     ) u_wrapper (
         .i_clk           (i_clk),
         .i_rst_n         (core_rst_n),
