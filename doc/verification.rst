@@ -158,8 +158,16 @@ Suites
        saturating fail counter, functional path in reset and test mode, pops
        with and without send and the record at its fixed latency, count reads
        and clear, the registered hold level, and a wrapper failing on every
-       read drained at one record per cycle without a hold
-     - 8 instances of default, 8 of max (including 64K x 144)
+       read drained at one record per cycle without a hold. Transparent
+       runs: the write data of every test pass write against a content
+       register model, a pair of elements restoring every word for every
+       pattern, transparent March C- with its signatures read word by word
+       and against a signature folded from the start content, a bit changed
+       between the passes, stuck-at cells inside and outside the byte mask,
+       ECC left on, a garbage memory that reaches no compare and fails only
+       the check, every word index, and the content-lost bit set, kept and
+       cleared by each reset and the clear write
+     - 8 instances of default, 8 of max (including 64K x 144), 1 of lean
    * - unit-diag
      - the collector with models of the pop fan-out, the wrapper FIFOs and
        the record and count trees at their fixed latencies: records in order

@@ -8,6 +8,7 @@ SEED        ?= 1
 
 DEFAULT_IDX ?= 0 1 2 3 4 5 6 7
 MAX_IDX     ?= 0 4 5 10 16 25 26 31
+LEAN_IDX    ?= 2
 
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv \
       $(wildcard $(ROOT)/rtl/prim/*.sv) $(wildcard $(ROOT)/rtl/wrap/*.sv)
@@ -25,7 +26,8 @@ VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUS
          --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
-RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i))
+RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i)) \
+       $(foreach i,$(LEAN_IDX),lean_$(i))
 
 .PHONY: test build clean
 .SECONDARY:
@@ -51,4 +53,4 @@ $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_wrap_tb
 	@echo "$*: $$(grep " passed, .* failed$$" $@ | tail -1)"
 
 clean:
-	rm -rf $(BUILD_DIR)/default_* $(BUILD_DIR)/max_*
+	rm -rf $(BUILD_DIR)/default_* $(BUILD_DIR)/max_* $(BUILD_DIR)/lean_*

@@ -31,6 +31,22 @@ module cmb_wrap_tb;
   localparam int AW = BANK_W + ROW_W + COL_W;
   localparam int WORDS = 1 << AW;
 
+  // Transparent runs: lanes of 32 bits, and the turnaround G from the
+  // largest read latency of the build
+  localparam bit HAS_TRANSPARENT = cmb_cfg_pkg::HAS_TRANSPARENT;
+  localparam int LANES = (WIDTH + 31) / 32;
+
+  function automatic int build_gap();
+    int r;
+    r = 0;
+    for (int i = 0; i < int'(cmb_cfg_pkg::NUM_INST); i++) begin
+      if (int'(cmb_cfg_pkg::INST[i].read_lat) > r) r = int'(cmb_cfg_pkg::INST[i].read_lat);
+    end
+    return r + 1;
+  endfunction
+
+  localparam int GAP = build_gap();
+
   // The slot reaches the memory port when the two compare stages and the read
   // latency remain before the fail flag.
   localparam int FLAG_LAT = WRAP_FLAG_LAT;
@@ -54,6 +70,8 @@ module cmb_wrap_tb;
   // DUT SIGNALS
   logic clk;
   logic rst_n;
+  logic por_n;
+  logic transparent;
   slot_t slot;
   logic member;
   logic test_mode;
@@ -84,18 +102,19 @@ module cmb_wrap_tb;
   logic pop_send;
   fail_entry_t rec;
   cnt_req_t cnt_req;
-  logic [FAIL_CNT_W-1:0] cnt;
+  logic [WRAP_WORD_W-1:0] cnt;
 
   cmb_wrapper #(
       .INST_IDX(INST_IDX)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_por_n         (rst_n),
+      .i_por_n         (por_n),
       .i_slot          (slot),
       .i_member        (member),
       .i_test_mode     (test_mode),
       .i_byte_mask     (byte_mask),
+      .i_transparent   (transparent),
       .o_fail_flag     (fail_flag),
       .o_hold_req      (hold_req),
       .o_cmp_valid     (cmp_valid),
@@ -249,6 +268,11 @@ module cmb_wrap_tb;
     mem_addr_t fields;
     tag_t tag;
     bg_t bg;
+    tmode_e tmode;
+    bit trans_read;  // loads the content register
+    bit trans_cmp;  // steps a signature
+    bit trans_write;  // writes the content register
+    logic [143:0] trans_mask;  // 0 for pol 0, ~B within the width for pol 1
   } port_exp_t;
 
   typedef struct {
@@ -258,6 +282,10 @@ module cmb_wrap_tb;
     mem_addr_t fields;
     tag_t tag;
     bg_t bg;
+    bit check;
+    bit sig_step;
+    bit sig_pred;
+    logic [143:0] sig_data;
   } cmp_exp_t;
 
   typedef struct {
@@ -269,6 +297,7 @@ module cmb_wrap_tb;
   port_exp_t port_ring[RING];
   cmp_exp_t cmp_ring[RING];
   fn_exp_t fn_ring[RING];
+  bit unmark_ring[RING];  // check or close slot at the stimulus stage
 
   int cyc;
   bit cnt_exp_own;
@@ -298,10 +327,23 @@ module cmb_wrap_tb;
   bit hold_exp;
   fail_entry_t rec_exp;
 
-  // Count reads: the answer expected in the next cycle, and the last answer
-  // of a read of this instance
-  logic [FAIL_CNT_W-1:0] cnt_exp;
+  // Word reads: the answer expected in the next cycle, and the last answer
+  // of each word of this instance
+  logic [31:0] cnt_exp;
+  int cnt_exp_word;
   int cnt_seen;
+  logic [31:0] word_seen[16];
+  int words_read[16];
+
+  // Transparent reference: content register, signatures, mark and content lost
+  logic [143:0] ref_keep;
+  logic [31:0] ref_pred[LANES];
+  logic [31:0] ref_test[LANES];
+  bit ref_marked;
+  bit ref_lost;
+  bit exp_trans;
+  int checks_failed;
+  int trans_writes;
 
   int errors;
   int case_errors;
@@ -316,9 +358,39 @@ module cmb_wrap_tb;
   function automatic void clear_rings();
     for (int i = 0; i < RING; i++) begin
       port_ring[i].valid = 1'b0;
-      cmp_ring[i].valid  = 1'b0;
-      cmp_ring[i].clear  = 1'b0;
+      cmp_ring[i].valid = 1'b0;
+      cmp_ring[i].clear = 1'b0;
+      cmp_ring[i].check = 1'b0;
+      cmp_ring[i].sig_step = 1'b0;
+      unmark_ring[i] = 1'b0;
     end
+  endfunction
+
+  // MISR of the specification, one lane
+  function automatic logic [31:0] misr(input logic [31:0] m, input logic [31:0] d);
+    return ({m[30:0], 1'b0} ^ (m[31] ? 32'h04C1_1DB7 : 32'h0)) ^ d;
+  endfunction
+
+  function automatic void seed_signatures();
+    for (int k = 0; k < LANES; k++) begin
+      ref_pred[k] = 32'hFFFF_FFFF;
+      ref_test[k] = 32'hFFFF_FFFF;
+    end
+  endfunction
+
+  function automatic bit signatures_differ();
+    for (int k = 0; k < LANES; k++) if (ref_pred[k] != ref_test[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Word of this instance as the specification defines it
+  function automatic logic [31:0] word_value(input int word);
+    if (word == 14) return 32'(exp_count);
+    if (!HAS_TRANSPARENT) return '0;
+    if (word < LANES) return ref_pred[word];
+    if (word >= 8 && word - 8 < LANES) return ref_test[word-8];
+    if (word == 15) return 32'(ref_lost);
+    return '0;
   endfunction
 
   // CYCLE CHECK
@@ -334,6 +406,9 @@ module cmb_wrap_tb;
     int exp_addr;
     logic [143:0] exp_wdata;
     logic [143:0] exp_wmask;
+    bit exp_bypass;
+    bit exp_flag;
+    bit arriving;
     slot_idx = cyc % RING;
 
     // Before the first reset edge the mux state is unknown, so whatever the
@@ -351,7 +426,7 @@ module cmb_wrap_tb;
         exp_ce = pe.valid;
         exp_we = pe.valid && pe.we;
         exp_addr = pe.addr;
-        exp_wdata = pe.data;
+        exp_wdata = pe.trans_write ? (ref_keep ^ pe.trans_mask) & width_mask : pe.data;
         exp_wmask = pe.wmask;
       end else begin
         exp_ce = fn_ce;
@@ -371,7 +446,8 @@ module cmb_wrap_tb;
         end
       end
       if (dut_test_mode !== exp_tm) report("test mode");
-      if (mem_ecc_bypass !== (ECC && exp_tm)) report("ecc bypass");
+      exp_bypass = ECC && exp_tm && !(HAS_TRANSPARENT && exp_trans);
+      if (mem_ecc_bypass !== exp_bypass) report("ecc bypass");
       if (repair !== '0) report("repair driven");
       if (exp_tm && mem_ce) test_accesses++;
 
@@ -379,8 +455,17 @@ module cmb_wrap_tb;
       if (exp_ce && exp_addr < WORDS) begin
         if (exp_we) begin
           gold[exp_addr] = (gold[exp_addr] & ~exp_wmask) | (exp_wdata & exp_wmask);
+          if (exp_tm && pe.trans_write) trans_writes++;
         end else begin
-          word = u_mem.read_word(exp_addr, gold[exp_addr], ECC && exp_tm);
+          word = u_mem.read_word(exp_addr, gold[exp_addr], exp_bypass);
+          if (exp_tm && pe.trans_read) ref_keep = (word ^ pe.trans_mask) & width_mask;
+          if (exp_tm && pe.trans_cmp) begin
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].sig_step = 1'b1;
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].sig_pred = (pe.tmode == TM_PREDICT);
+            cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].sig_data =
+                ((pe.tmode == TM_PREDICT) ? word ^ pe.trans_mask : word) & width_mask &
+                byte_bits(tb_byte_mask);
+          end
           if (exp_tm && pe.cmp) begin
             cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].valid = 1'b1;
             cmp_ring[(cyc+RL+WRAP_CMP_LAT)%RING].bits = (word ^ pe.data) & width_mask &
@@ -397,14 +482,31 @@ module cmb_wrap_tb;
         end
       end
 
-      // compare outputs
+      // compare outputs; the signatures are seeded and stepped one cycle
+      // before the flag of their slot, the check compares them in that cycle
       ce = cmp_ring[slot_idx];
       cmp_ring[slot_idx].valid = 1'b0;
       cmp_ring[slot_idx].clear = 1'b0;
+      cmp_ring[slot_idx].check = 1'b0;
+      cmp_ring[slot_idx].sig_step = 1'b0;
+      exp_flag = ce.valid && (ce.bits != '0);
+      if (HAS_TRANSPARENT) begin
+        if (ce.clear) seed_signatures();
+        if (ce.sig_step) begin
+          for (int k = 0; k < LANES; k++) begin
+            if (ce.sig_pred) ref_pred[k] = misr(ref_pred[k], ce.sig_data[32*k+:32]);
+            else ref_test[k] = misr(ref_test[k], ce.sig_data[32*k+:32]);
+          end
+        end
+        if (ce.check && signatures_differ()) begin
+          exp_flag = 1'b1;
+          checks_failed++;
+        end
+      end
       if (cmp_valid !== ce.valid)
         report($sformatf("cmp_valid %0b expected %0b", cmp_valid, ce.valid));
-      if (fail_flag !== (ce.valid && (ce.bits != '0))) begin
-        report($sformatf("fail flag %0b expected %0b", fail_flag, ce.valid && (ce.bits != '0)));
+      if (fail_flag !== exp_flag) begin
+        report($sformatf("fail flag %0b expected %0b", fail_flag, exp_flag));
       end
       if (ce.valid) begin
         if (cmp_bits !== ce.bits) report($sformatf("cmp bits %h expected %h", cmp_bits, ce.bits));
@@ -416,18 +518,23 @@ module cmb_wrap_tb;
         report("cmp bits without compare");
       end
       if (cnt !== cnt_exp) begin
-        report($sformatf("count answer %0d expected %0d", cnt, cnt_exp));
+        report($sformatf("word %0d answer %h expected %h", cnt_exp_word, cnt, cnt_exp));
       end
-      if (cnt_exp_own) cnt_seen = int'(cnt);
-      cnt_exp = (cnt_req.valid && int'(cnt_req.inst) == INST_IDX) ? FAIL_CNT_W'(exp_count) : '0;
+      if (cnt_exp_own) begin
+        word_seen[cnt_exp_word] = cnt;
+        words_read[cnt_exp_word]++;
+        if (cnt_exp_word == 14) cnt_seen = int'(cnt);
+      end
       cnt_exp_own = cnt_req.valid && int'(cnt_req.inst) == INST_IDX;
+      cnt_exp_word = int'(cnt_req.word);
+      cnt_exp = cnt_exp_own ? word_value(cnt_exp_word) : '0;
       if (fail_flag) begin
         flags_seen++;
         last_flag_addr = pack_addr(int'(cmp_addr.bank), int'(cmp_addr.row), int'(cmp_addr.col));
         last_flag_bits = cmp_bits;
       end
-      if (ce.clear || cnt_req.clear) exp_count = (ce.valid && ce.bits != '0) ? 1 : 0;
-      else if (ce.valid && ce.bits != '0 && exp_count < 65535) exp_count++;
+      if (ce.clear || cnt_req.clear) exp_count = exp_flag ? 1 : 0;
+      else if (exp_flag && exp_count < 65535) exp_count++;
 
       // functional read data
       if (fn_ring[slot_idx].valid) begin
@@ -476,9 +583,26 @@ module cmb_wrap_tb;
     hold_ring[slot_idx] = (hold_req === 1'b1);
     if (hold_req === 1'b1) holds_seen++;
 
+    // mark and content lost, on the power-on reset
+    arriving = HAS_TRANSPARENT && member && (slot.tmode == TM_TEST);
+    if (!por_n) begin
+      ref_marked = 1'b0;
+      ref_lost   = 1'b0;
+    end else if (!rst_n) begin
+      ref_lost   = ref_lost || ref_marked || arriving;
+      ref_marked = 1'b0;
+    end else begin
+      ref_marked = arriving || (ref_marked && !unmark_ring[slot_idx]);
+      if (cnt_req.valid && int'(cnt_req.inst) == INST_IDX && cnt_req.word == 4'd15 &&
+          cnt_req.lost_clear)
+        ref_lost = 1'b0;
+    end
+    unmark_ring[slot_idx] = 1'b0;
+
     // reset flushes everything after this cycle
     if (!rst_n) begin
       clear_rings();
+      seed_signatures();
       fifo_exp.delete();
       fifo_push_cyc.delete();
       exp_count = 0;
@@ -489,6 +613,7 @@ module cmb_wrap_tb;
       check_en = 1'b1;
     end
     exp_tm = rst_n && test_mode;
+    exp_trans = rst_n && transparent;
     cyc++;
   end
 
@@ -508,6 +633,7 @@ module cmb_wrap_tb;
     bit mem_member;
     int pc;
     int iter;
+    tmode_e tmode;
   } elem_t;
 
   typedef enum {
@@ -515,8 +641,12 @@ module cmb_wrap_tb;
     CMD_IDLE,
     CMD_CLEAR,
     CMD_RESET,
+    CMD_POR,
     CMD_FN,
-    CMD_COUNT_CLEAR
+    CMD_COUNT_CLEAR,
+    CMD_WORD,
+    CMD_PASS,
+    CMD_TMODE_SLOT
   } cmd_kind_e;
 
   typedef struct {
@@ -528,6 +658,10 @@ module cmb_wrap_tb;
     bit fn_we;
     int fn_addr;
     logic [143:0] fn_data;
+    tmode_e tmode;  // pass, or the check or close slot
+    int word_inst;
+    int word;
+    bit lost_clear;
   } cmd_t;
 
   cmd_t cmd_q[$];
@@ -541,7 +675,11 @@ module cmb_wrap_tb;
   bit obey_hold;
   bit tm_prev;
   bit want_rst_n;
+  bit want_por_n;
   bit want_test_mode;
+  tmode_e pass_tmode;  // carried by idle slots
+  bit word_fixed;
+  cmd_t word_cmd;
   bit fn_force;
   bit fn_fixed;
   cmd_t fn_cmd;
@@ -589,6 +727,7 @@ module cmb_wrap_tb;
     @(negedge clk);
     t = cyc;
     rst_n = want_rst_n;
+    por_n = want_por_n;
     test_mode = want_test_mode;
     slot = s;
     member = mem_member;
@@ -601,13 +740,27 @@ module cmb_wrap_tb;
     pop_send = fifo_pop && ($urandom_range(99) < send_pct);
     cnt_req.valid = want_rst_n && ($urandom_range(99) < cnt_read_pct);
     cnt_req.inst = ($urandom_range(3) != 0) ? INST_W'(INST_IDX) : INST_W'($urandom_range(31));
+    cnt_req.word = ($urandom_range(3) != 0) ? 4'd14 : 4'($urandom_range(15));
+    cnt_req.lost_clear = 1'b0;
+    if (word_fixed) begin
+      cnt_req.valid = 1'b1;
+      cnt_req.inst = INST_W'(word_cmd.word_inst);
+      cnt_req.word = 4'(word_cmd.word);
+      cnt_req.lost_clear = word_cmd.lost_clear;
+    end
+    word_fixed = 1'b0;
     cnt_req.clear = cnt_clear_now;
     cnt_clear_now = 1'b0;
     drive_fn();
     if (mem_member && live && s.kind != OP_IDLE) begin
       pe.valid = 1'b1;
       pe.we = (s.kind == OP_WRITE);
-      pe.cmp = (s.kind == OP_READ);
+      pe.tmode = HAS_TRANSPARENT ? s.tmode : TM_OFF;
+      pe.cmp = (s.kind == OP_READ) && (pe.tmode == TM_OFF);
+      pe.trans_read = (pe.tmode == TM_PREDICT || pe.tmode == TM_TEST) && (s.kind != OP_WRITE);
+      pe.trans_cmp = (pe.tmode == TM_PREDICT || pe.tmode == TM_TEST) && (s.kind == OP_READ);
+      pe.trans_write = (pe.tmode == TM_TEST) && (s.kind == OP_WRITE);
+      pe.trans_mask = (pe.tmode != TM_OFF && s.pol) ? ref_bg(s.bg, 1'b1, bank, row, col) : '0;
       pe.addr = pack_addr(bank, row, col);
       pe.data = ref_bg(s.bg, s.pol, bank, row, col);
       pe.wmask = BYTE_WRITE ? (width_mask & byte_bits(tb_byte_mask)) : width_mask;
@@ -620,6 +773,12 @@ module cmb_wrap_tb;
       port_ring[(t+MEM_LAT)%RING] = pe;
     end
     if (s.clear) cmp_ring[(t+FLAG_LAT)%RING].clear = 1'b1;
+    if (HAS_TRANSPARENT && s.tmode == TM_CHECK && mem_member) begin
+      cmp_ring[(t+FLAG_LAT)%RING].check = 1'b1;
+    end
+    if (HAS_TRANSPARENT && (s.tmode == TM_CHECK || s.tmode == TM_CLOSE)) begin
+      unmark_ring[(t+MEM_LAT)%RING] = 1'b1;
+    end
   endtask
 
   // Idle slot with noise in every field that an idle slot leaves open
@@ -628,6 +787,7 @@ module cmb_wrap_tb;
     logic [95:0] bits;
     bits = {$urandom, $urandom, $urandom};
     s = clear ? SLOT_IDLE : bits[$bits(slot_t)-1:0];
+    s.tmode = clear ? TM_OFF : pass_tmode;
     s.kind = OP_IDLE;
     s.first = 1'b0;
     s.advance = 1'b0;
@@ -664,7 +824,8 @@ module cmb_wrap_tb;
       cur_j = 0;
       cur_h = 0;
       cur_first = 1'b1;
-      cur_left = (cur.kind == CMD_IDLE || cur.kind == CMD_RESET) ? cur.count : 1;
+      cur_left = (cur.kind == CMD_IDLE || cur.kind == CMD_RESET || cur.kind == CMD_POR) ?
+          cur.count : 1;
       // an empty command ends without a slot
       if ((cur.kind == CMD_ELEMENT && cur.e.length == 0) || cur_left == 0) begin
         cur_valid = 1'b0;
@@ -691,6 +852,7 @@ module cmb_wrap_tb;
       s.mode = cur.e.mode;
       s.pow_bit = 4'(cur.e.pow_bit);
       s.bg = cur.e.bg;
+      s.tmode = cur.e.tmode;
       s.tag = '{pc: PC_W'(cur.e.pc), op: OP_IDX_W'(cur_j), iter: ITER_W'(cur.e.iter)};
       cur_first = 1'b0;
       cur_h++;
@@ -709,6 +871,24 @@ module cmb_wrap_tb;
         CMD_RESET: begin
           want_rst_n = 1'b0;
           want_test_mode = 1'b0;
+          pass_tmode = TM_OFF;
+        end
+        CMD_POR: begin
+          want_rst_n = 1'b0;
+          want_por_n = 1'b0;
+          want_test_mode = 1'b0;
+          pass_tmode = TM_OFF;
+        end
+        CMD_WORD: begin
+          word_cmd   = cur;
+          word_fixed = 1'b1;
+        end
+        CMD_PASS: begin
+          pass_tmode = cur.tmode;
+          s.tmode = cur.tmode;
+        end
+        CMD_TMODE_SLOT: begin
+          s.tmode = cur.tmode;
         end
         CMD_FN: begin
           fn_cmd   = cur;
@@ -723,8 +903,9 @@ module cmb_wrap_tb;
   endfunction
 
   function automatic void finish_command();
-    if (cur.kind == CMD_RESET) begin
+    if (cur.kind == CMD_RESET || cur.kind == CMD_POR) begin
       want_rst_n = 1'b1;
+      want_por_n = 1'b1;
       want_test_mode = cur.test_mode_after;
       fn_force = 1'b1;
     end
@@ -761,6 +942,10 @@ module cmb_wrap_tb;
     c.fn_we = 1'b0;
     c.fn_addr = 0;
     c.fn_data = '0;
+    c.tmode = TM_OFF;
+    c.word_inst = INST_IDX;
+    c.word = 0;
+    c.lost_clear = 1'b0;
     return c;
   endfunction
 
@@ -812,6 +997,39 @@ module cmb_wrap_tb;
     push(command(CMD_COUNT_CLEAR));
   endfunction
 
+  function automatic void push_por(input int count);
+    cmd_t c;
+    c = command(CMD_POR);
+    c.count = count;
+    push(c);
+  endfunction
+
+  function automatic void push_word(input int inst, input int word, input bit lost_clear);
+    cmd_t c;
+    c = command(CMD_WORD);
+    c.word_inst = inst;
+    c.word = word;
+    c.lost_clear = lost_clear;
+    push(c);
+  endfunction
+
+  // Idle slot that switches the pass carried by later idle slots
+  function automatic void push_pass(input tmode_e tmode);
+    cmd_t c;
+    c = command(CMD_PASS);
+    c.tmode = tmode;
+    push(c);
+  endfunction
+
+  // Check or close slot to the members
+  function automatic void push_tmode_slot(input tmode_e tmode, input bit mem_member);
+    cmd_t c;
+    c = command(CMD_TMODE_SLOT);
+    c.tmode = tmode;
+    c.mem_member = mem_member;
+    push(c);
+  endfunction
+
   task automatic sync();
     wait (pending == 0);
   endtask
@@ -851,6 +1069,7 @@ module cmb_wrap_tb;
     e.mem_member = 1'b1;
     e.pc = $urandom_range(63);
     e.iter = $urandom_range(255);
+    e.tmode = TM_OFF;
     return e;
   endfunction
 
@@ -915,6 +1134,133 @@ module cmb_wrap_tb;
         pack_addr($urandom_range(BANKS - 1), $urandom_range(ROWS - 1), $urandom_range(COLMUX - 1));
   endfunction
 
+  // TRANSPARENT PROGRAMS
+  // A program is a list of elements in its own terms. The prediction pass
+  // keeps only the compare reads, and the test pass puts G idle slots in front
+  // of a write that follows a read.
+  elem_t prog_q[$];
+  logic [143:0] snap[WORDS];
+
+  function automatic elem_t pass_element(input elem_t src, input tmode_e tmode);
+    /* verilator no_inline_task */
+    elem_t e;
+    int n;
+    bit after_read;
+    e = src;
+    e.tmode = tmode;
+    n = 0;
+    after_read = 1'b0;
+    for (int j = 0; j < MAX_OPS; j++) e.ops[j] = op(OP_IDLE, 1'b0);
+    for (int j = 0; j <= src.last_op; j++) begin
+      if (tmode == TM_PREDICT) begin
+        if (src.ops[j].kind == OP_READ) e.ops[n++] = src.ops[j];
+      end else begin
+        if (src.ops[j].kind == OP_WRITE && after_read) begin
+          for (int g = 0; g < GAP; g++) e.ops[n++] = op(OP_IDLE, 1'b0);
+        end
+        e.ops[n++] = src.ops[j];
+        if (src.ops[j].kind != OP_IDLE) after_read = (src.ops[j].kind != OP_WRITE);
+      end
+    end
+    if (n > MAX_OPS) $fatal(1, "transparent element of %0d operations", n);
+    e.last_op = n - 1;
+    if (tmode == TM_PREDICT) e.hammer = 0;
+    if (n == 0) e.length = 0;
+    return e;
+  endfunction
+
+  // Transparent March C-: up (r c, w ~c), up (r ~c, w c), down (r c, w ~c),
+  // down (r ~c, w c), up (r c)
+  function automatic void trans_march_c(input int length, input bg_t bg);
+    elem_t e;
+    prog_q = {};
+    e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+    e.bg = bg;
+    prog_q.push_back(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+    prog_q.push_back(with_ops(e, op(OP_READ, 1'b1), op(OP_WRITE, 1'b0), 1));
+    e.dir = 1'b1;
+    prog_q.push_back(with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1));
+    prog_q.push_back(with_ops(e, op(OP_READ, 1'b1), op(OP_WRITE, 1'b0), 1));
+    e.dir = 1'b0;
+    prog_q.push_back(with_ops(e, op(OP_READ, 1'b0)));
+  endfunction
+
+  function automatic void push_predict();
+    push_pass(TM_PREDICT);
+    foreach (prog_q[i]) push_element(pass_element(prog_q[i], TM_PREDICT));
+  endfunction
+
+  function automatic void push_test(input tmode_e finish);
+    push_pass(TM_TEST);
+    foreach (prog_q[i]) push_element(pass_element(prog_q[i], TM_TEST));
+    if (finish != TM_OFF) push_tmode_slot(finish, 1'b1);
+    push_pass(TM_OFF);
+  endfunction
+
+  function automatic void take_snapshot();
+    for (int a = 0; a < WORDS; a++) snap[a] = u_mem.mem[a] & width_mask;
+  endfunction
+
+  function automatic bit memory_restored();
+    for (int a = 0; a < WORDS; a++) if ((u_mem.mem[a] & width_mask) !== snap[a]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Prediction signature of the program, folded from the start content
+  // without the cycle model
+  function automatic logic [31:0] direct_signature(input int lane);
+    logic [31:0] m;
+    logic [143:0] d;
+    bit live;
+    int bank;
+    int row;
+    int col;
+    m = 32'hFFFF_FFFF;
+    foreach (prog_q[i]) begin
+      for (int k = 0; k < prog_q[i].length; k++) begin
+        ref_addr(prog_q[i].mode, prog_q[i].order, prog_q[i].dir, prog_q[i].pow_bit, k, live, bank,
+                 row, col);
+        if (!live) continue;
+        for (int j = 0; j <= prog_q[i].last_op; j++) begin
+          if (prog_q[i].ops[j].kind != OP_READ) continue;
+          d = snap[pack_addr(bank, row, col)];
+          if (prog_q[i].ops[j].pol) d = d ^ ref_bg(prog_q[i].bg, 1'b1, bank, row, col);
+          d = d & width_mask & byte_bits(tb_byte_mask);
+          m = misr(m, d[32*lane+:32]);
+        end
+      end
+    end
+    return m;
+  endfunction
+
+  task automatic read_words();
+    for (int w = 0; w < 16; w++) push_word(INST_IDX, w, 1'b0);
+    push_idle(4);
+    sync();
+  endtask
+
+  task automatic enter_transparent();
+    drain();
+    transparent = 1'b1;
+    enter_test_mode();
+  endtask
+
+  task automatic leave_transparent();
+    drain();
+    want_test_mode = 1'b0;
+    idle_cycles(3);
+    transparent = 1'b0;
+  endtask
+
+  function automatic int visited_word(input int length);
+    bit live;
+    int bank;
+    int row;
+    int col;
+    ref_addr(AM_LINEAR, 1'b0, 1'b0, 0, $urandom_range(length - 1), live, bank, row, col);
+    return pack_addr(bank, row, col);
+  endfunction
+
   // CASE BOOKKEEPING
   string case_name;
 
@@ -926,6 +1272,8 @@ module cmb_wrap_tb;
     case_errors = errors;
     case_start = cyc;
     flags_seen = 0;
+    checks_failed = 0;
+    trans_writes = 0;
     test_accesses = 0;
     fifo_pushes = 0;
     fifo_pops = 0;
@@ -972,6 +1320,7 @@ module cmb_wrap_tb;
 
   // TESTS
   int pow_list[$];
+  bit ok_words;
 
   initial begin : tests
     void'($urandom(SEED + INST_IDX * 7919));
@@ -1031,6 +1380,23 @@ module cmb_wrap_tb;
     slot = SLOT_IDLE;
     rst_n = 1'b0;
     want_rst_n = 1'b0;
+    por_n = 1'b0;
+    want_por_n = 1'b0;
+    transparent = 1'b0;
+    pass_tmode = TM_OFF;
+    word_fixed = 1'b0;
+    ref_keep = '0;
+    ref_marked = 1'b0;
+    ref_lost = 1'b0;
+    exp_trans = 1'b0;
+    checks_failed = 0;
+    trans_writes = 0;
+    cnt_exp_word = 0;
+    seed_signatures();
+    for (int w = 0; w < 16; w++) begin
+      word_seen[w] = '0;
+      words_read[w] = 0;
+    end
     $display(
         "instance %0d: %0d x %0d, %0d banks x %0d rows x %0d columns, read latency %0d, ecc %0d, byte write %0d",
         INST_IDX, DEPTH, WIDTH, BANKS, ROWS, COLMUX, RL, ECC, BYTE_WRITE);
@@ -1411,6 +1777,218 @@ module cmb_wrap_tb;
       push_element(e);
       end_case();
       u_mem.clear_faults();
+    end
+
+    // TRANSPARENT RUNS
+    hold_pct = 3;
+    pop_pct  = 100;
+    set_byte_mask('1);
+    if (HAS_TRANSPARENT) begin
+      int length;
+      int addr;
+      int flip_bit;
+      bit ok;
+      length = (DEPTH > 8192) ? 4096 : DEPTH;
+
+      // a pair of elements writing pol 1 and then pol 0 restores every word
+      enter_transparent();
+      for (int p = 0; p < NUM_PATTERNS; p++) begin
+        bg_t bg;
+        elem_t e;
+        bg = random_bg();
+        bg.pattern = pattern_e'(p);
+        e = element(AM_LINEAR, 1'b0, 1'b0, 0, length);
+        e.bg = bg;
+        e.hammer = int'(p == 3);
+        prog_q = {with_ops(e, op(OP_READ, 1'b0), op(OP_WRITE, 1'b1), 1)};
+        // Going down, a shortened element would visit other words
+        e.dir = (length == DEPTH);
+        prog_q.push_back(with_ops(e, op(OP_READ_NCMP, 1'b1), op(OP_WRITE, 1'b0), 1));
+        take_snapshot();
+        begin_case($sformatf("transparent pair restores every word, %s walk %0d",
+                             bg.pattern.name(), bg.walk));
+        push_test(TM_CLOSE);
+        drain();
+        end_case(memory_restored() && trans_writes == 2 * length * (1 + int'(p == 3)) &&
+                 flags_seen == 0 && fifo_pushes == 0);
+      end
+
+      // fault-free March C-, both passes and the check, then every word
+      for (int r = 0; r < 2; r++) begin
+        logic [31:0] direct[LANES];
+        trans_march_c(length, (r == 0) ? solid_bg() : random_bg());
+        take_snapshot();
+        for (int k = 0; k < LANES; k++) direct[k] = direct_signature(k);
+        begin_case($sformatf("transparent march c-, %s, signatures match",
+                             prog_q[0].bg.pattern.name()));
+        push_clear(1'b1);
+        push_predict();
+        push_test(TM_CHECK);
+        drain();
+        read_words();
+        ok = memory_restored() && flags_seen == 0 && checks_failed == 0 && fifo_pushes == 0 &&
+            word_seen[14] == 0 && word_seen[15] == 0;
+        for (int k = 0; k < 8; k++) begin
+          if (k < LANES) ok = ok && word_seen[k] == direct[k] && word_seen[8+k] == direct[k];
+          else ok = ok && word_seen[k] == 0 && word_seen[8+k] == 0;
+        end
+        end_case(ok);
+      end
+
+      // a bit that changes between the passes fails the check once
+      begin
+        trans_march_c(length, random_bg());
+        begin_case("transparent bit flipped between passes fails the check");
+        push_clear(1'b1);
+        push_predict();
+        drain();
+        addr = visited_word(length);
+        flip_bit = $urandom_range(WIDTH - 1);
+        u_mem.mem[addr][flip_bit] = !u_mem.mem[addr][flip_bit];
+        gold[addr] = u_mem.mem[addr];
+        take_snapshot();
+        push_test(TM_CHECK);
+        drain();
+        push_tmode_slot(TM_CHECK, 1'b0);
+        drain();
+        read_words();
+        end_case(memory_restored() && flags_seen == 1 && checks_failed == 1 &&
+                 fifo_pushes == 0 && word_seen[14] == 1);
+      end
+
+      // a stuck-at cell, which ECC corrects
+      begin
+        logic [17:0] mask;
+        int active;
+        int inactive;
+        mask = 18'($urandom) | 18'h1;
+        if (WIDTH > 8) mask[1] = 1'b0;
+        active = 0;
+        inactive = (WIDTH > 8) ? 1 : -1;
+        for (int c = 0; c < 2; c++) begin
+          int byte_idx;
+          int span;
+          if (c == 1 && inactive < 0) continue;
+          set_byte_mask((c == 0) ? '1 : mask);
+          // Only a solid background inverts every bit of the word
+          trans_march_c(length, solid_bg());
+          addr = visited_word(length);
+          byte_idx = (c == 0) ? active : inactive;
+          span = (WIDTH - byte_idx * 8 < 8) ? WIDTH - byte_idx * 8 : 8;
+          u_mem.add_stuck(addr, byte_idx * 8 + $urandom_range(span - 1), coin());
+          begin_case((c == 0) ? "transparent stuck-at cell and the check" :
+                                "transparent stuck-at cell outside the byte mask");
+          push_clear(1'b1);
+          push_predict();
+          push_test(TM_CHECK);
+          drain();
+          read_words();
+          end_case(flags_seen == ((c == 0 && !ECC) ? 1 : 0) && fifo_pushes == 0 &&
+                   word_seen[14] == flags_seen);
+          u_mem.clear_faults();
+          // The stuck cell may have left its value behind
+          for (int a = 0; a < WORDS; a++) gold[a] = u_mem.mem[a];
+        end
+        set_byte_mask('1);
+      end
+
+      // garbage on every read: nothing reaches the compare, the check fails once
+      begin
+        trans_march_c(length, solid_bg());
+        begin_case("transparent run on a memory that returns garbage");
+        u_mem.set_garbage(1'b1);
+        push_clear(1'b1);
+        push_predict();
+        push_test(TM_CHECK);
+        drain();
+        u_mem.set_garbage(1'b0);
+        read_words();
+        end_case(flags_seen == 1 && fifo_pushes == 0 && word_seen[14] == 1);
+      end
+
+      begin_case("word reads of every index and of another instance");
+      cnt_read_pct = 0;
+      idle_cycles(2);
+      for (int w = 0; w < 16; w++) words_read[w] = 0;
+      read_words();
+      for (int w = 0; w < 16; w++) push_word((INST_IDX + 1) % 32, w, 1'b0);
+      drain();
+      ok = 1'b1;
+      for (int w = 0; w < 16; w++) ok = ok && words_read[w] == 1;
+      cnt_read_pct = 80;
+      end_case(ok);
+
+      // content lost: a core reset while marked sets it, and only that
+      trans_march_c(length, solid_bg());
+      // Held cycles reach the wrappers as idle slots outside any pass
+      begin_case("content lost set by a core reset in the test pass");
+      push_clear(1'b1);
+      push_predict();
+      push_pass(TM_TEST);
+      push_element(pass_element(prog_q[0], TM_TEST));
+      push_pass(TM_OFF);
+      push_idle(3);
+      push_reset(3, 1'b1);
+      sync();
+      transparent = 1'b0;
+      read_words();
+      end_case(word_seen[15] == 1 && ref_lost);
+
+      begin_case("content lost kept through a core reset");
+      push_reset(3, 1'b0);
+      push_idle(2);
+      read_words();
+      end_case(word_seen[15] == 1);
+
+      begin_case("content lost kept by other word writes");
+      push_word((INST_IDX + 1) % 32, 15, 1'b1);
+      push_word(INST_IDX, 14, 1'b1);
+      read_words();
+      end_case(word_seen[15] == 1);
+
+      begin_case("content lost cleared by a word write");
+      push_word(INST_IDX, 15, 1'b1);
+      read_words();
+      end_case(word_seen[15] == 0);
+
+      enter_transparent();
+      begin_case("content lost unchanged by a core reset in the prediction pass");
+      for (int a = 0; a < WORDS; a++) gold[a] = u_mem.mem[a];
+      push_clear(1'b1);
+      push_predict();
+      push_reset(2, 1'b1);
+      read_words();
+      end_case(word_seen[15] == 0);
+
+      begin_case("content lost unchanged by a core reset after the check");
+      push_clear(1'b1);
+      push_predict();
+      push_test(TM_CHECK);
+      drain();
+      push_reset(2, 1'b1);
+      read_words();
+      end_case(word_seen[15] == 0 && flags_seen == 0);
+
+      begin_case("content lost cleared by the power-on reset");
+      push_clear(1'b1);
+      push_predict();
+      push_pass(TM_TEST);
+      push_element(pass_element(prog_q[0], TM_TEST));
+      push_reset(2, 1'b1);
+      read_words();
+      ok = (word_seen[15] == 1);
+      push_por(3);
+      push_idle(2);
+      read_words();
+      end_case(ok && word_seen[15] == 0);
+      leave_transparent();
+    end else begin
+      begin_case("words of transparent runs read 0 without the option");
+      enter_test_mode();
+      read_words();
+      ok_words = 1'b1;
+      for (int w = 0; w < 14; w++) ok_words = ok_words && word_seen[w] == 0;
+      end_case(ok_words && word_seen[15] == 0);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
