@@ -19,7 +19,7 @@
   function automatic int cmb_tb_options();
     return {
       27'd0,
-      cmb_cfg_pkg::HAS_TRANSPARENT,
+      HAS_TRANSPARENT,
       HAS_APB,
       HAS_ROM,
       HAS_DIAG,
