@@ -35,7 +35,8 @@ SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chai
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
 	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-harden test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
-	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS))
+	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS)) \
+	test-trans test-trans-max test-trans-pnr test-trans-lean $(addprefix test-trans-option-,$(VARIANTS))
 
 .PHONY: all lint elab test model mutants $(addprefix lint-default-,$(VARIANTS)) $(addprefix elab-default-,$(VARIANTS)) mutant-tap mutant-seq mutant-regfile mutant-scheduler \
 	mutant-fabric mutant-wrap mutant-ra mutant-repair mutant-chain mutant-fuse mutant-rom mutant-diag clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
@@ -478,6 +479,24 @@ $(foreach variant,$(VARIANTS),$(eval $(call tb_rule,option_$(variant),rtl/cmb_de
 $(addprefix test-option-,$(VARIANTS)): test-option-%:
 	$(call run_suite,test-option-$*,option_$*,)
 
+# Transparent runs at the top of every build and variant with the option, and
+# the option's absence on the lean build. One binary per model library.
+TRANS_SRC := dv/tests/top/cmb_trans_test.cpp
+TRANS_BUILDS := default max pnr lean
+trans_list = $(if $(filter pnr,$(1)),dv/tb/pnr/cmb_pnr_tb.f,rtl/cmb_$(1).f)
+$(foreach b,$(TRANS_BUILDS),$(eval $(call tb_rule,trans_$(b),$(call trans_list,$(b)),$(TRANS_SRC))))
+$(foreach variant,$(VARIANTS),$(eval $(call tb_rule,trans_$(variant),rtl/cmb_default.f,$(TRANS_SRC),\
+  -G$(call variant_param,$(variant))=0)))
+
+test-trans:
+	$(call run_suite,test-trans,trans_default,--build default default)
+
+$(addprefix test-trans-,max pnr lean): test-trans-%:
+	$(call run_suite,test-trans-$*,trans_$*,--build $*)
+
+$(addprefix test-trans-option-,$(VARIANTS)): test-trans-option-%:
+	$(call run_suite,test-trans-option-$*,trans_$*,--build $*)
+
 # Binary of each suite
 SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_lean \
 	test-max:build_max test-max-big:build_max test-max-all:build_max test-model:test_model \
@@ -493,7 +512,9 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \
-	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant))
+	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant)) \
+	test-trans:trans_default test-trans-max:trans_max test-trans-pnr:trans_pnr test-trans-lean:trans_lean \
+	$(foreach variant,$(VARIANTS),test-trans-option-$(variant):trans_$(variant))
 suite_binary = $(BUILD_DIR)/tb/$(word 2,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1)))
 $(foreach pair,$(SUITE_BINARIES),$(eval $(word 1,$(subst :, ,$(pair))): $(call suite_binary,$(pair))))
 
