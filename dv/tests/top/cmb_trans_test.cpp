@@ -188,8 +188,8 @@ Content content(Harness& h, int inst, bool corrected = false) {
   const InstShape& shape = h.shape(inst);
   Content words(1u << shape.aw());
   if (build.behavioral) {
-    MemModel copy = h.mem(inst);
-    for (const uint32_t a : addresses(shape)) words[a] = copy.read(a, !corrected);
+    const MemModel& memory = h.mem(inst);
+    for (const uint32_t a : addresses(shape)) words[a] = corrected ? memory.corrected_word(a) : memory.word(a);
   } else {
     for (const uint32_t a : addresses(shape)) words[a] = functional_read(h, inst, a);
   }
@@ -396,6 +396,8 @@ struct TransRun {
   std::vector<Content> corrected;  // as read through ECC
   RunResult result;
   uint32_t groups = 0;
+  RunOutcome model;              // reference model from the start content
+  std::vector<MemModel> after;   // the model's memories after its run
 };
 
 uint32_t group_count(Harness& h, uint32_t sel, uint32_t budget) {
@@ -405,12 +407,56 @@ uint32_t group_count(Harness& h, uint32_t sel, uint32_t budget) {
   return static_cast<uint32_t>(RefModel::form_groups(shapes, sel & h.all_inst_mask(), budget, &overweight).size());
 }
 
-// Reference model outcome of a transparent run. The model does not execute
-// transparent runs yet, so the comparison fails instead of passing unseen.
+// REFERENCE MODEL
+// Runs on copies of the start content. The layout top's macros are not harness
+// models, so their content is loaded into fresh models by backdoor.
+void model_run(Harness& h, TransRun& run) {
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h.num_inst(); ++i) {
+    shapes.push_back(h.shape(i));
+    if (build.behavioral) {
+      run.after.push_back(h.mem(i));
+      continue;
+    }
+    MemModel fresh(h.shape(i));
+    for (size_t a = 0; a < run.start[i].size(); ++a) {
+      if (h.shape(i).in_range(static_cast<uint32_t>(a))) fresh.set_word(static_cast<uint32_t>(a), run.start[i][a]);
+    }
+    run.after.push_back(fresh);
+  }
+  std::vector<MemModel*> pointers;
+  for (MemModel& memory : run.after) pointers.push_back(&memory);
+  RunConfig config = make_config(h, run.spec, (run.spec.mode & 3) == kSrcUcode ? run.program : std::vector<uint64_t>{});
+  config.byte_mask = run.byte_mask;
+  config.has_diag = build.diag;
+  config.has_repair = build.repair;
+  config.gap = build.turnaround;
+  run.model = RefModel(shapes).run(config, pointers);
+}
+
+// Results, signatures of the members and their content against the model
 void compare_model(Harness& h, const TransRun& run, const char* label) {
-  (void)h;
-  (void)run;
-  check(false, "%s: reference model has no transparent runs to compare with", label);
+  const RunOutcome& want = run.model;
+  const RunResult& seen = run.result;
+  check(want.transparent, "%s: the model did not run a transparent run", label);
+  check(seen.err_code == want.err_code, "%s: error code %u, model %u", label, seen.err_code, want.err_code);
+  check(seen.inst_fail == want.inst_fail, "%s: INST_FAIL 0x%x, model 0x%x", label, seen.inst_fail, want.inst_fail);
+  check(seen.steps == want.steps, "%s: STEPS %u, model %u", label, seen.steps, want.steps);
+  for (int i = 0; i < h.num_inst(); ++i) {
+    check(seen.fail_count[i] == want.fail_count[i], "%s: FAIL_COUNT[%d] %u, model %u", label, i,
+          seen.fail_count[i], want.fail_count[i]);
+    if (!((run.spec.inst_sel >> i) & 1u)) continue;
+    for (uint32_t lane = 0; lane < kLanes; ++lane) {
+      const uint32_t pred = read_ok(h, sig_pred(i, lane));
+      const uint32_t test = read_ok(h, sig_test(i, lane));
+      check(pred == want.sig_pred[i][lane] && test == want.sig_test[i][lane],
+            "%s: instance %d lane %u signatures 0x%08x 0x%08x, model 0x%08x 0x%08x", label, i, lane, pred, test,
+            want.sig_pred[i][lane], want.sig_test[i][lane]);
+    }
+    Content model_words(run.start[i].size());
+    for (const uint32_t a : addresses(h.shape(i))) model_words[a] = run.after[i].word(a);
+    compare_content(h, i, model_words, label);
+  }
 }
 
 TransRun run_trans(Harness& h, RunSpec spec, const std::vector<uint64_t>& program = kTransMarchProgram,
@@ -425,6 +471,7 @@ TransRun run_trans(Harness& h, RunSpec spec, const std::vector<uint64_t>& progra
     run.corrected.push_back(member && h.shape(i).ecc ? content(h, i, true) : run.start.back());
   }
   run.groups = group_count(h, spec.inst_sel, spec.toggle_budget);
+  model_run(h, run);
   if ((spec.mode & 3) == kSrcUcode) check(!h.load_ucode(program), "microcode load refused");
   write_ok(h, kByteMask, byte_mask);
   if (spec.timeout_cycles == RunSpec{}.timeout_cycles) {
@@ -673,6 +720,8 @@ void test_cycle_budget() {
   const uint32_t n = h->shape(0).depth;
   check(n == 4096, "instance 0 has %u words", n);
   const uint64_t alone_limit = per_word * n + 128;
+  check(trans_march_cycle_bound(n, g) == alone_limit, "model bound %llu",
+        static_cast<unsigned long long>(trans_march_cycle_bound(n, g)));
   arm(*h, case_bound(2 * alone_limit));
 
   fill(*h, 0, 0xB0D6);
@@ -761,6 +810,7 @@ void test_rule_errors() {
     arm(*h, case_bound(spec.timeout_cycles));
     const TransRun run = run_trans(*h, spec, item.program);
     check_rule_error(*h, run, item.code, item.name);
+    check(run.model.err_code == item.code, "%s: model error %u", item.name, run.model.err_code);
   }
   check_assertions(*h);
 }
@@ -778,6 +828,7 @@ void test_tr1() {
   spec.timeout_cycles = 200000;
   const TransRun run = run_trans(*h, spec, program);
   check_rule_error(*h, run, kErrReadPol, "TR-1");
+  compare_model(*h, run, "TR-1");
   // The element that breaks the rule is not executed, so only the first one counts
   check(run.result.steps == 1, "TR-1: STEPS %u, expected 1", run.result.steps);
   check_assertions(*h);
@@ -795,12 +846,14 @@ void test_tr2() {
   const TransRun seven = run_trans(*h, spec);
   check_clean(*h, seven, "TR-2 budget 7");
   check_members(*h, seven, "TR-2 budget 7", false);
+  compare_model(*h, seven, "TR-2 budget 7");
 
   fill_members(*h, sel, 0x7203);
   spec.step_budget = 5;
   const TransRun five = run_trans(*h, spec);
   check_rule_error(*h, five, kErrStepBudget, "TR-2 budget 5");
   check(five.result.steps == 5, "TR-2 budget 5: STEPS %u", five.result.steps);
+  compare_model(*h, five, "TR-2 budget 5");
   check_assertions(*h);
 }
 
@@ -922,6 +975,9 @@ Snapshot snapshot_of(Harness& h, int inst) {
 // One refused START through a master: the error answer, START_ERR, and nothing
 // else changed
 void refuse(Harness& h, Master via, uint32_t mode, uint32_t start_err, const std::string& label, int inst) {
+  check(start_refusal(mode, build.diag, build.repair) == start_err || (!build.rom && (mode & 3) == kSrcRom),
+        "%s: model START_ERR 0x%x, expected 0x%x", label.c_str(), start_refusal(mode, build.diag, build.repair),
+        start_err);
   write_ok(h, via, kMode, mode);
   const Snapshot before = snapshot_of(h, inst);
   watch.arm(h);
