@@ -430,6 +430,7 @@ void model_run(Harness& h, TransRun& run) {
   config.byte_mask = run.byte_mask;
   config.has_diag = build.diag;
   config.has_repair = build.repair;
+  config.has_transparent = build.transparent;
   config.gap = build.turnaround;
   run.model = RefModel(shapes).run(config, pointers);
 }
