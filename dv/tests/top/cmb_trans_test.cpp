@@ -536,7 +536,8 @@ void check_clean(Harness& h, const TransRun& run, const char* label) {
 
 // Every member restored, both signatures equal to the specification's, and
 // every other instance left at the seed
-void check_members(Harness& h, const TransRun& run, const char* label, bool all_instances = true) {
+void check_members(Harness& h, const TransRun& run, const char* label, bool all_instances = true,
+                   uint32_t tstate_value = 0) {
   for (int i = 0; i < h.num_inst(); ++i) {
     const InstShape& shape = h.shape(i);
     if (!((run.spec.inst_sel >> i) & 1u)) {
@@ -544,7 +545,7 @@ void check_members(Harness& h, const TransRun& run, const char* label, bool all_
       continue;
     }
     const Lanes want = expected_signature(shape, run.corrected[i], run.program, run.byte_mask);
-    check_words(h, i, want, want, 0, label);
+    check_words(h, i, want, want, tstate_value, label);
     compare_content(h, i, run.corrected[i], label);
   }
 }
@@ -1007,11 +1008,11 @@ void refuse(Harness& h, Master via, uint32_t mode, uint32_t start_err, const std
 }
 
 // An accepted START clears START_ERR, and the run is a transparent one
-void accept(Harness& h, uint32_t mode, uint32_t sel, const char* label) {
+void accept(Harness& h, uint32_t mode, uint32_t sel, const char* label, uint32_t tstate_value = 0) {
   RunSpec spec = spec_for(mode, sel);
   const TransRun run = run_trans(h, spec);
   check_clean(h, run, label);
-  check_members(h, run, label, false);
+  check_members(h, run, label, false, tstate_value);
 }
 
 void test_start_refusals() {
@@ -1113,7 +1114,7 @@ void test_resets() {
   // Results of a run and a refused START to look for after each reset
   auto prepare = [&](uint64_t seed) {
     fill(*h, inst, seed);
-    accept(*h, kTransMarch, sel, "run ahead of a reset");
+    accept(*h, kTransMarch, sel, "run ahead of a reset", kContentLost);
     write_ok(*h, kMode, stop);
     check(refused(h->reg(true, kCtrl, kStart)), "START in stop mode not refused");
     check(read_ok(*h, kStartErr) == kRefusedStop, "START_ERR not 0xA");
