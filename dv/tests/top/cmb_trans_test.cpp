@@ -1251,7 +1251,7 @@ void test_option_off() {
   // The transparent bit is dropped, so START runs the entries of algorithm 4 as a normal run
   const uint32_t inst = static_cast<uint32_t>(by_depth(*h)[0]);
   write_ok(*h, kInstSel, 1u << inst);
-  write_ok(*h, kMode, kTransMarch | kStopEn | kRetest);
+  write_ok(*h, kMode, kTransMarch);
   const RegResult answer = h->reg(true, kCtrl, kStart);
   check(answer.ok(), "START with the transparent bit refused (%s)", response_text(answer).c_str());
   check(read_ok(*h, kStartErr) == 0, "START_ERR not 0 after START");
