@@ -769,6 +769,42 @@ Suites of the option units
        faults against the model and every register and port of the absent
        option as the specification's option table says
      - default variants
+   * - test-trans
+     - Transparent runs from random start content, each against the
+       specification's signature rule and the reference model. Transparent
+       March C- on three instances of read latencies 1 to 3 split into two
+       groups by ``TOGGLE_BUDGET``, and a loaded program with every background
+       pattern, a background loop, a repeat with a pause while the words are
+       inverted, and idle and ignored operations. Every word must be back at
+       its start value, both signatures of every lane equal to the expected
+       ones, and ``INST_FAIL``, ``STATUS.fail``, ``RA_STATUS.valid`` and
+       ``LOG_COUNT`` at 0. Transparent March C- on the 4,096-word instance
+       within (5 + 9 + 4G) x N + 128 cycles, and with three smaller instances
+       in its group within its own time plus 128.
+
+       Every program rule error, the built-in algorithms 0 to 3 and the
+       reserved ones, and the precedence of the step budget and of a stack
+       underflow, each with no write at any memory port and the content
+       unchanged. TR-1, TR-2 at budgets 7 and 5, TR-4 (address 5 of a 64-bit
+       instance reaching word 6), TR-5 (byte 0 out of ``BYTE_MASK``) and an
+       ECC instance with correctable errors at the start, which must hold the
+       corrected words afterwards. Every refused START over APB and the TAP
+       with its ``START_ERR`` and nothing else changed, and a START while
+       busy. Reads of ``START_ERR``, the signatures and ``TSTATE`` right after
+       ``i_rst_n``, ``i_por_n`` and TRST, each alone in the prediction pass,
+       the test pass or after a run, and the write-1-to-clear of ``TSTATE``
+       while busy.
+     - default
+   * - test-trans-max, -pnr, -option-no-repair, -option-no-diag,
+       -option-no-rom, -option-no-apb
+     - the fault-free runs of test-trans on the build's smallest instances,
+       and the refused STARTs as the build's options allow them
+     - max, pnr, default variants
+   * - test-trans-lean, -option-no-transparent
+     - ``MODE.transparent`` reads 0, the words from 0x200 to 0x3FF are
+       unmapped on both hosts, ``START_ERR`` stays 0, and a START with the
+       transparent bit runs algorithm 4 as a plain run
+     - lean, default variant
 
 Formal proofs
 =============

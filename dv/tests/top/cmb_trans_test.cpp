@@ -144,8 +144,24 @@ struct PortWatch {
 
 PortWatch watch;
 
+// The fakeram models of the layout top read plusargs, so every harness gets
+// the command line, and otherwise starts like make_harness
 std::unique_ptr<Harness> trans_harness(uint64_t seed, uint64_t cycles) {
-  auto h = make_harness(seed, cycles);
+  static std::string program = "cmb_trans_test";
+  static char* argv[] = {program.data(), nullptr};
+  auto h = std::make_unique<Harness>(seed, 1, argv);
+  auto seen = std::make_shared<uint64_t>(UINT64_MAX);
+  h->add_monitor([seen](Harness& edge) {
+    if (*seen == UINT64_MAX) return;
+    const uint64_t errors = edge.assertion_errors();
+    harness_assertions += errors - *seen;
+    *seen = errors;
+  });
+  add_watchdog(*h, &watchdog_limit);
+  arm(*h, kResetCycles);
+  h->reset_all();
+  *seen = note_reset_assertions(*h);
+  arm(*h, cycles);
   if (!build.apb) h->master = Master::kTap;
   h->add_monitor([](Harness& edge) { watch.sample(edge); });
   watch.armed = false;
