@@ -484,7 +484,7 @@ TransRun run_trans(Harness& h, RunSpec spec, const std::vector<uint64_t>& progra
   run.byte_mask = byte_mask;
   for (int i = 0; i < h.num_inst(); ++i) {
     const bool member = (spec.inst_sel >> i) & 1u;
-    run.start.push_back(member ? content(h, i) : Content());
+    run.start.push_back(member || build.behavioral ? content(h, i) : Content());
     run.corrected.push_back(member && h.shape(i).ecc ? content(h, i, true) : run.start.back());
   }
   run.groups = group_count(h, spec.inst_sel, spec.toggle_budget);
@@ -558,6 +558,7 @@ void check_members(Harness& h, const TransRun& run, const char* label, bool all_
     const InstShape& shape = h.shape(i);
     if (!((run.spec.inst_sel >> i) & 1u)) {
       if (all_instances) check_words(h, i, seed_lanes(shape), seed_lanes(shape), 0, label);
+      if (build.behavioral) compare_content(h, i, run.start[i], label);
       continue;
     }
     const Lanes want = expected_signature(shape, run.corrected[i], run.program, run.byte_mask);
