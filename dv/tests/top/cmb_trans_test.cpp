@@ -820,7 +820,7 @@ std::vector<RuleCase> rule_cases() {
 
 void test_rule_errors() {
   auto h = trans_harness(731, case_bound(0));
-  const uint32_t sel = build.name == "max" ? (1u << 1) | (1u << 10) : (1u << 3) | (1u << 6);
+  const uint32_t sel = (1u << 3) | (1u << 6);
   fill_members(*h, sel, 0x5E7E);
   for (const RuleCase& item : rule_cases()) {
     RunSpec spec = spec_for(item.mode, sel);
