@@ -2960,8 +2960,9 @@ read data XOR the read's mask, the test pass the raw read data. A word wider
 than 32 bits keeps one MISR per lane because an XOR fold of the lanes
 cancels an error that inverts a whole 64-bit or 128-bit word.
 
-Every signature is set to 0xFFFFFFFF by a core reset and by the clear slot
-of every run (memory runs of any mode, error 6 included, every instance,
+A transparent run carries one clear slot, its first slot. Its test passes
+and later groups carry none. Every signature is set to 0xFFFFFFFF by a core
+reset and by the clear slot of every run (memory runs of any mode, error 6 included, every instance,
 member or not), so a run that is not transparent leaves the seed. Lanes past the instance width
 read 0.
 
@@ -3075,7 +3076,8 @@ A core reset in the middle of a test pass can leave words inverted or half
 written. Each instance therefore has a content-lost bit (``TSTATE[i]`` bit 0).
 The instances of a group are marked from the cycle in which the first slot
 of the group's test pass reaches them (t + ``FABRIC_LAT``) until the check or
-close slot of that pass reaches them. A core reset (``i_rst_n`` low) while an
+close slot of that pass has passed the wrapper's stimulus stage
+(t + ``FABRIC_LAT`` + 6 - ``read_lat``), after the pass's last write. A core reset (``i_rst_n`` low) while an
 instance is marked sets its content-lost bit. The bit is kept through
 ``i_rst_n``, cleared by ``i_por_n`` (also when ``i_por_n`` falls during a test
 pass) and cleared by writing 1 to ``TSTATE[i]`` bit 0. A core reset in the prediction pass, or outside a transparent run,
