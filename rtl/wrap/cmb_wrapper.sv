@@ -242,16 +242,23 @@ module cmb_wrapper
       stim_we_r    <= 1'b0;
       stim_cmp_r   <= 1'b0;
       stim_clear_r <= 1'b0;
-      stim_trans_read_r <= 1'b0;
-      stim_trans_cmp_r <= 1'b0;
-      stim_trans_write_r <= 1'b0;
-      stim_tmode_r <= TM_OFF;
-      stim_check_r <= 1'b0;
     end else begin
-      stim_ce_r <= (dec_kind_r != OP_IDLE);
-      stim_we_r <= (dec_kind_r == OP_WRITE);
-      stim_cmp_r <= (dec_kind_r == OP_READ) && (dec_tmode_r == TM_OFF);
+      stim_ce_r    <= (dec_kind_r != OP_IDLE);
+      stim_we_r    <= (dec_kind_r == OP_WRITE);
+      stim_cmp_r   <= (dec_kind_r == OP_READ) && (dec_tmode_r == TM_OFF);
       stim_clear_r <= dec_clear_r;
+    end
+  end
+
+  // Reads of a transparent run go to the content register and signatures only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stim_trans_read_r  <= 1'b0;
+      stim_trans_cmp_r   <= 1'b0;
+      stim_trans_write_r <= 1'b0;
+      stim_tmode_r       <= TM_OFF;
+      stim_check_r       <= 1'b0;
+    end else begin
       stim_trans_read_r <= (dec_tmode_r == TM_PREDICT || dec_tmode_r == TM_TEST)
           && (dec_kind_r == OP_READ || dec_kind_r == OP_READ_NCMP);
       stim_trans_cmp_r <= (dec_tmode_r == TM_PREDICT || dec_tmode_r == TM_TEST)
