@@ -726,9 +726,11 @@ module cmb_sequencer
     o_done_pulse && o_err_code == ERR_NO_INSTANCE |-> !o_aborted)
   else $error("run ended with error 6 and aborted");
 
-  a_transparent_option :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !HAS_TRANSPARENT |-> !trans_r)
-  else $error("transparent run in a build without the option");
+  if (!HAS_TRANSPARENT) begin : g_no_transparent_check
+    a_transparent_option :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !trans_r)
+    else $error("transparent run in a build without the option");
+  end
 
   a_tmode_in_transparent_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_nxt.tmode != TM_OFF |-> trans_r)
