@@ -542,3 +542,72 @@ HR-5). Every row names the test or run that covers it.
      - Every FIFO holds W + P entries, and every hold source is registered
        and counted in W.
      - unit-wrap (full-rate drain), test-harden (``garbage_march_timing``)
+
+Review of transparent runs
+==========================
+
+Transparent runs changed the sequencer, the wrapper and the register map, so
+the plan was reviewed again by one reviewer with the requirements, the
+architecture and the plan of the feature, and the microcode, background and
+slot timing sections of the specification. The turnaround G, the cycle
+budget and the March order were recomputed and hold. The rows below are the
+faults the reviewer showed, each fixed in the specification before the RTL
+was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - E0 = up(r pol 0, w pol 1), E1 = up(r pol 0, w pol 0). A rule that
+       only asks for a last write of pol 0 accepts it, and in the test pass
+       E1 reads ~c, keeps it and writes it back, so every word ends inverted
+       and the instance fails falsely.
+     - high
+     - The sequencer tracks the memory state s per write. Every read must
+       have pol equal to s (error 8), every element must begin with a read
+       (error 7), and s must be 0 at every loop boundary and at END
+       (error 9), all checked in the prediction pass before any write.
+     - test-trans (``trans_tr1_rule_8``, ``trans_rule_errors``), unit-seq,
+       test-model
+   * - TR-2
+     - STEP_BUDGET = 7 with transparent March C- (six steps per pass). The
+       prediction pass finishes, the test pass writes ~c everywhere in its
+       first element, and the next instruction raises the step-budget error,
+       leaving the memory inverted.
+     - high
+     - The test pass starts as a group starts (entry PC, empty stack, LFSR
+       seed, step count 0), so it replays the instruction stream that the
+       prediction pass finished. An assertion states that no error arises
+       in a test pass.
+     - test-trans (``trans_tr2_step_budget``, budgets 7 and 5), unit-seq,
+       sequencer assertions ``a_no_test_pass_error`` and
+       ``a_test_pass_replays``
+   * - TR-3
+     - E0 up(r c, w ~c), REP 0xFFFF { PAUSE max }, E4 up(r ~c, w c). An
+       ABORT held until the memory is back at c waits 2^48 cycles.
+     - high
+     - Fixed by TR-1, because loops need s = 0 at their boundaries. In
+       addition a PAUSE ends at once while an ABORT is held.
+     - test-trans-abort (``tr3_pause_abort_apb``, ``tr3_pause_abort_tap``,
+       ``tr3_second_abort``), unit-seq
+   * - TR-4
+     - A 64-bit instance with an address-decoder fault (addresses 5 and 6
+       reach cell 6). Every error inverts the whole word, and a fold of 64
+       bits into 32 gives zero, so the instance passes although March C-
+       catches it.
+     - high
+     - One 32-bit MISR per 32-bit lane of the word.
+     - test-trans (``trans_tr4_address_decoder``), test-model, unit-wrap
+   * - TR-5
+     - A byte write instance with BYTE_MASK excluding byte 0 and no fault.
+       Byte 0 is never written and keeps c, the prediction compresses ~c for
+       it and the test pass c, so every r ~c read fails falsely.
+     - medium
+     - Both MISR inputs are ANDed with the byte compare mask.
+     - test-trans (``trans_tr5_byte_mask``), test-model, unit-wrap
