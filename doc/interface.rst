@@ -2897,7 +2897,8 @@ backgrounds and LFSR words. The memory state s is 0 when a pass starts.
   added, so every operation at one address ends before the first operation
   at the next address, in every wrapper of the group alike.
 * **Check.** After the test pass each member wrapper compares its two
-  signatures, lane by lane. A difference in any lane sets the instance's
+  signatures, lane by lane. Every test pass that ends at its END is followed
+  by the check slot, also one that issued no slot. A difference in any lane sets the instance's
   ``INST_FAIL`` bit and counts one in ``FAIL_COUNT``, and ``STATUS.fail``
   is set at the end of the run as usual. Reads never set ``INST_FAIL``
   directly in a transparent run.
