@@ -770,10 +770,11 @@ RTL unit and adds the ghost state its properties need. Yosys reads only
 immediate assertions and clocked properties of one expression, so each
 property is written in that form for the proof and again as concurrent SVA,
 and the bench checks both. The bench drives random bits for 200,000 cycles and
-fails unless each of the wrapper's four activity flags was seen at least 8
-times.
+fails unless each of the wrapper's activity flags (four, seven in the seq
+wrapper) was seen at least 8 times.
 
-Every proof is unbounded. We use PDR (``abc pdr``) where it finds the
+Every proof is unbounded except the replay task of the seq proof, which is
+bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the
 invariants itself, and k-induction (``smtbmc``) where the wrapper states them
 as assertions of their own. A proof passes only when sby reports PASS. A
 counterexample, an induction that does not close, an error and the 900 s
@@ -793,12 +794,13 @@ That proof now runs three seeds side by side.
      - engine, time
    * - seq
      - sequencer with fetch, loop stack, element engine and ROM of the
-       default build. Each read of the microcode store returns any word
-       (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group lengths 0 to 3,
-       loop counts up to 3, pauses up to 4 cycles, hammer and walk index up
-       to 1, ROM length up to 3
-     - * a group executes at most ``STEP_BUDGET`` instructions, and the
-         next one is refused with error 5
+       default build, normal and transparent runs of every program source
+       and of algorithms 0 to 4. Each read of the microcode store returns
+       any word (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group
+       lengths 0 to 3, loop counts up to 3, pauses up to 4 cycles, hammer
+       and walk index up to 1, ROM length up to 3
+     - * a group or test pass executes at most ``STEP_BUDGET``
+         instructions, and the next one is refused with error 5
        * an illegal word is never executed and ends the run with error 1
          unless the budget or the program counter range comes first
        * after an error no slot is issued and no instruction taken, and
@@ -809,8 +811,27 @@ That proof now runs three seeds side by side.
          whatever ABORT does
        * ``STEPS`` stays at all ones until the next START
        * the busy flag follows the state, and no done pulse comes while busy
+       * a group and a test pass start with the fetch at the entry point,
+         an empty loop stack, the LFSR at its seed, solid background, step
+         count 0 and s = 0
+       * a prediction pass issues compare reads only, so never a write
+       * an element of a test pass is never cut. An ABORT in a test pass
+         ends it with the close slot, only where s = 0 and no element is
+         left, and the run reports ``aborted``. Outside a test pass an
+         ABORT stops issue at once
+       * the check or close slot ends every test pass that issued a slot,
+         no slot follows it in the group, and a test pass that saw an ABORT
+         has no check slot
      - PDR with three SAT seeds side by side, the first proof ends the
-       task, about 20 s
+       task, about 40 s on an idle machine (100 s under load)
+   * - seq, replay task
+     - the same wrapper with a store whose words 0 to 7 keep one free value
+       each for the whole proof (programs cannot leave them within the
+       budgets). No hold, ABORT or capture wait, elements of one address
+     - * no error of any code is raised in a test pass, and every
+         instruction it executes keeps program rules 7 to 9 (the prove task
+         assumes this)
+     - BMC (``abc bmc3``) of depth 20 cycles from reset, about 20 s
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
        lengths 1 and 2, any array content (every word read is free, and an
@@ -923,6 +944,14 @@ Abstractions and limits:
   are only ordered against the budget and illegal words. The slot streams
   behind both are checked by unit-seq. The bench runs random programs from
   the real store.
+* A transparent START in the seq proof never has retest or a ROM run,
+  because the register file refuses those. A test pass replays its
+  prediction pass only if the store keeps its words, which the any-word
+  store does not. The prove task therefore assumes that a test pass raises
+  no error and keeps the program rules, and the replay task checks this
+  only within 20 cycles of reset, in which a test pass reaches at most its
+  sixth instruction. Longer test passes are checked by the bench, whose
+  transparent runs mostly run transparent March C- or end with a rule error.
 * In the hold proof a wrapper is a fixed delay of WRAP_FLAG_LAT cycles from
   slot to fail flag, as the RTL pads every read latency to it, and any
   compare read may fail. Pops are free as long as the FIFO holds an entry,

@@ -38,6 +38,12 @@ RTL_seq       := rtl/pkg/cmb_pkg.sv rtl/cfg/default/cmb_cfg_pkg.sv rtl/prim/cmb_
 # Wrapper of each proof whose name differs from it
 FV_hold_tree := hold
 
+# Tasks of each proof that has more than one
+TASKS_seq := prove replay
+
+# Activity flags of each wrapper that has more than four
+EVENTS_seq := 7
+
 # Bench options. The bridge bench repeats its reset window, in which both
 # clocks run, so that the ghost watches a new command after each one.
 ARGS_bridge := +period=5000 +reset_cycles=40
@@ -68,20 +74,29 @@ all:
 
 # PROOFS
 # sby writes a file named after its verdict into the work folder. Only PASS
-# passes, so a counterexample, an error and a time-out all fail.
+# passes, so a counterexample, an error and a time-out all fail. A proof with
+# tasks runs them one after the other and passes only if each one does. Its
+# log holds the logs of all tasks.
 $(addprefix prove-,$(PROOFS)): prove-%:
 	@mkdir -p $(BUILD_DIR)
-	@rm -rf $(BUILD_DIR)/$*
-	@cd $(ROOT)/formal && $(SBY) -f -d $(BUILD_DIR)/$* cmb_$*.sby < /dev/null > $(BUILD_DIR)/$*.sby.log 2>&1; \
-	  status=$$(grep -oE 'DONE \([A-Z]+' $(BUILD_DIR)/$*.sby.log | tail -n 1 | cut -c7-); \
-	  if [ -f $(BUILD_DIR)/$*/PASS ] && [ "$$status" = PASS ]; then verdict=PASS; else verdict=FAIL; fi; \
-	  seconds=$$(sed -nE 's/.*Elapsed clock time.*\(([0-9]+)\)/\1/p' $(BUILD_DIR)/$*.sby.log | tail -n 1); \
-	  echo "$$verdict $@ ($${status:-no verdict}, $${seconds:-?} s)" > $(BUILD_DIR)/$@.result
+	@rm -rf $(BUILD_DIR)/$* $(BUILD_DIR)/$*.sby.log $(addprefix $(BUILD_DIR)/$*_,$(TASKS_$*))
+	@cd $(ROOT)/formal && verdict=PASS; notes=; \
+	  for task in $(or $(TASKS_$*),-); do \
+	    if [ $$task = - ]; then task=; work=$(BUILD_DIR)/$*; else work=$(BUILD_DIR)/$*_$$task; fi; \
+	    $(SBY) -f -d $$work cmb_$*.sby $$task < /dev/null > $$work.sby.log 2>&1; \
+	    status=$$(grep -oE 'DONE \([A-Z]+' $$work.sby.log | tail -n 1 | cut -c7-); \
+	    if [ ! -f $$work/PASS ] || [ "$$status" != PASS ]; then verdict=FAIL; fi; \
+	    seconds=$$(sed -nE 's/.*Elapsed clock time.*\(([0-9]+)\)/\1/p' $$work.sby.log | tail -n 1); \
+	    notes="$$notes$${notes:+; }$${task:+$$task }$${status:-no verdict}, $${seconds:-?} s"; \
+	    if [ -n "$$task" ]; then cat $$work.sby.log >> $(BUILD_DIR)/$*.sby.log; fi; \
+	  done; \
+	  echo "$$verdict $@ ($$notes)" > $(BUILD_DIR)/$@.result
 
 # BENCHES
 $(addprefix sim-,$(PROOFS)): sim-%:
 	@mkdir -p $(BUILD_DIR)/sim_$*
-	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$(or $(FV_$*),$*)_fv -Mdir $(BUILD_DIR)/sim_$* \
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$(or $(FV_$*),$*)_fv \
+	  -DFV_EVENT_W=$(or $(EVENTS_$(or $(FV_$*),$*)),4) -Mdir $(BUILD_DIR)/sim_$* \
 	  $(RTL_$*) formal/cmb_$(or $(FV_$*),$*)_fv.sv formal/cmb_fv_bench.sv -o sim \
 	  > $(BUILD_DIR)/sim_$*.build.log 2>&1 \
 	  && $(BUILD_DIR)/sim_$*/sim +name=$@ +verilator+seed+1 $(ARGS_$*) > $(BUILD_DIR)/$@.log 2>&1; \

@@ -1,8 +1,12 @@
 // Random Verilator bench that drives the free inputs of one proof wrapper.
+`ifndef FV_EVENT_W
+`define FV_EVENT_W 4
+`endif
+
 module cmb_fv_bench;
 
   localparam int unsigned STIM_W = 64;
-  localparam int unsigned EVENT_W = 4;
+  localparam int unsigned EVENT_W = `FV_EVENT_W;
   localparam int unsigned MIN_EVENTS = 8;  // each activity flag, or the run is vacuous
 
   logic                      clk = 1'b0;

@@ -19,11 +19,29 @@ module cmb_ram_sp #(
   logic [WIDTH-1:0] any_word;
   logic [WIDTH-1:0] rdata_r;
 
+`ifdef REPLAY
+  // The replay proof keeps the words a program can reach within the step
+  // budgets of the proof. Each holds its initial value, which is free.
+  localparam int unsigned KEPT = 8;
+
+  logic [WIDTH-1:0] kept_r[KEPT];
+
+  always_ff @(posedge i_clk) begin
+    kept_r <= kept_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && !i_we) begin
+      rdata_r <= (32'(i_addr) < KEPT) ? kept_r[i_addr[$clog2(KEPT)-1:0]] : any_word;
+    end
+  end
+`else
   always_ff @(posedge i_clk) begin
     if (i_ce && !i_we) begin
       rdata_r <= any_word;
     end
   end
+`endif
 
   assign o_rdata = rdata_r;
 

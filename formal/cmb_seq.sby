@@ -1,17 +1,26 @@
+[tasks]
+prove
+replay
+
 [options]
-mode prove
+prove: mode prove
+replay: mode bmc
+# The replay is bounded at 20 cycles from reset.
+replay: depth 20
 timeout 900
 
 [engines]
 # The anytime schedule of PDR follows wall time, so one run can stall on a
 # loaded machine. Three SAT seeds run side by side and the first proof ends the
 # task.
-abc pdr
-abc pdr -S 1
-abc pdr -S 2
+prove: abc pdr
+prove: abc pdr -S 1
+prove: abc pdr -S 2
+replay: abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top cmb_seq_fv cmb_pkg.sv cmb_cfg_pkg.sv cmb_ram_sp.sv cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv cmb_sequencer.sv cmb_seq_fv.sv
+prove: read_slang -D FORMAL -D SYNTHESIS --top cmb_seq_fv cmb_pkg.sv cmb_cfg_pkg.sv cmb_ram_sp.sv cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv cmb_sequencer.sv cmb_seq_fv.sv
+replay: read_slang -D FORMAL -D SYNTHESIS -D REPLAY --top cmb_seq_fv cmb_pkg.sv cmb_cfg_pkg.sv cmb_ram_sp.sv cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv cmb_sequencer.sv cmb_seq_fv.sv
 prep -top cmb_seq_fv
 
 [files]

@@ -6,7 +6,7 @@ module cmb_seq_fv
 ) (
     input  logic              i_clk,
     input  logic [STIM_W-1:0] i_stim,
-    output logic [       3:0] o_events
+    output logic [       6:0] o_events
 );
 
   localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
@@ -15,6 +15,7 @@ module cmb_seq_fv
   localparam int unsigned BUDGET_FREE_W = 3;  // step budgets 0 to 7
   localparam int unsigned COUNT_W = 5;  // holds the budget plus one, and the drain plus one
   localparam int unsigned FETCH_GAP = 2;  // idle slots between two instructions, as specified
+  localparam int unsigned ROM_LAST = 54;  // END of the last built-in algorithm
 
   // FREE INPUTS
   // Bits are combined only to bias the random bench toward rare resets and
@@ -58,11 +59,13 @@ module cmb_seq_fv
   assign rom_len_in       = i_stim[42:41];
   assign ucode_pick       = i_stim[43];
 
+  // The register file refuses a transparent START with retest or a ROM run.
   always_comb begin
-    mode_in        = '0;
-    mode_in.src    = prog_src_e'(i_stim[45:44] & {1'b1, !i_stim[46]});
-    mode_in.alg    = builtin_alg_e'(i_stim[48:47]);
-    mode_in.retest = i_stim[49];
+    mode_in             = '0;
+    mode_in.src         = prog_src_e'(i_stim[45:44] & {1'b1, !i_stim[46]});
+    mode_in.alg         = i_stim[57] ? ALG_TRANS_MARCH_CM : builtin_alg_e'({1'b0, i_stim[48:47]});
+    mode_in.retest      = i_stim[49] && !i_stim[56];
+    mode_in.transparent = i_stim[56] && (mode_in.src != SRC_ROM_TEST);
   end
 
   // REGISTER FILE SIDE
@@ -178,6 +181,23 @@ module cmb_seq_fv
   always_comb begin
     assume (u_seq.u_fetch.u_ucode.any_word == small_instr(u_seq.u_fetch.u_ucode.any_word));
   end
+
+`ifdef REPLAY
+  // The replay proof runs without hold, ABORT and capture waits, with
+  // elements of one address, so that its depth holds more instructions.
+  always_comb begin
+    assume (!hold && capture_idle && !abort_pick && grp_valid);
+    assume ((grp_depth_in <= 2'd1) && (grp_aw_in == 2'd0));
+  end
+
+  localparam int unsigned KEPT = 8;  // store words of the replay proof
+
+  always_comb begin
+    for (int i = 0; i < KEPT; i++) begin
+      assume (u_seq.u_fetch.u_ucode.kept_r[i] == small_instr(u_seq.u_fetch.u_ucode.kept_r[i]));
+    end
+  end
+`endif
 `endif
 
   // DESIGN SIGNALS
@@ -201,13 +221,169 @@ module cmb_seq_fv
   assign pc_err      = u_seq.dec_pc_err;
   assign instr       = u_seq.dec_instr;
 
+  // TRANSPARENT RUN GHOST
+  // The passes and the memory state s as the harness follows them from the
+  // instructions executed, and the ABORT, issue and end slot of each pass.
+  logic            predict_end;
+  logic            test_end;
+  logic            trans_run_r;
+  logic            test_pass_r;  // prediction END executed
+  logic            test_running_r;  // test pass END not yet executed
+  logic            mem_state_r;
+  logic            entry_due_r;
+  logic            predict_slot_r;  // slot of this cycle left in a prediction pass
+  logic            test_slot_r;
+  logic            test_issued_r;  // test pass issued a slot and no end slot yet
+  logic            pass_ended_r;  // end slot out, group not yet changed
+  logic            test_element_r;  // element of a test pass still owes a slot
+  logic            abort_in_test_r;
+  logic            abort_stop_r;
+  logic [PC_W-1:0] entry;
+  logic            entry_ok;
+  logic            rules_ok;
+  logic            test_clean;
+
+  assign predict_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && trans_run_r && !test_pass_r
+                    && ((mode_r.src != SRC_BUILTIN_SET) || (u_seq.dec_pc == PC_W'(ROM_LAST)));
+  assign test_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && test_running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      trans_run_r     <= 1'b0;
+      test_pass_r     <= 1'b0;
+      test_running_r  <= 1'b0;
+      mem_state_r     <= 1'b0;
+      entry_due_r     <= 1'b0;
+      predict_slot_r  <= 1'b0;
+      test_slot_r     <= 1'b0;
+      test_issued_r   <= 1'b0;
+      pass_ended_r    <= 1'b0;
+      test_element_r  <= 1'b0;
+      abort_in_test_r <= 1'b0;
+      abort_stop_r    <= 1'b0;
+    end else begin
+      entry_due_r    <= group_start || predict_end;
+      predict_slot_r <= trans_run_r && !test_pass_r;
+      test_slot_r    <= test_running_r;
+      test_element_r <= u_seq.elem_active && test_running_r && !(u_seq.elem_last && !hold);
+
+      if (start) begin
+        trans_run_r <= mode_r.transparent;
+      end
+
+      if (start || group_start) begin
+        test_pass_r    <= 1'b0;
+        test_running_r <= 1'b0;
+        mem_state_r    <= 1'b0;
+      end else if (predict_end) begin
+        test_pass_r    <= 1'b1;
+        test_running_r <= 1'b1;
+        mem_state_r    <= 1'b0;
+      end else if (test_end) begin
+        test_running_r <= 1'b0;
+      end else if (exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_ELEMENT)) begin
+        mem_state_r <= state_after(instr, mem_state_r);
+      end
+
+      if (slot.tmode == TM_CHECK || slot.tmode == TM_CLOSE) begin
+        test_issued_r <= 1'b0;
+      end else if (test_slot_r && (slot.kind != OP_IDLE)) begin
+        test_issued_r <= 1'b1;
+      end
+
+      if (start || group_start) begin
+        pass_ended_r <= 1'b0;
+      end else if (slot.tmode == TM_CHECK || slot.tmode == TM_CLOSE) begin
+        pass_ended_r <= 1'b1;
+      end
+
+      if (start) begin
+        abort_in_test_r <= 1'b0;
+        abort_stop_r    <= 1'b0;
+      end else if (abort) begin
+        abort_in_test_r <= abort_in_test_r || test_running_r;
+        abort_stop_r    <= abort_stop_r || !test_running_r;
+      end
+    end
+  end
+
+  // Entry point of the program source, as the ROM table places the algorithms
+  always_comb begin
+    entry = '0;
+    if (mode_r.src == SRC_BUILTIN_ONE) begin
+      unique case (mode_r.alg)
+        ALG_MARCH_RAW:      entry = PC_W'(7);
+        ALG_CHECKER:        entry = PC_W'(14);
+        ALG_ADDR_DEC:       entry = PC_W'(21);
+        ALG_TRANS_MARCH_CM: entry = PC_W'(1);
+        default:            entry = '0;
+      endcase
+    end
+  end
+
+  // A group and a test pass start with the fetch at the entry, an empty loop
+  // stack, the seeded LFSR, solid background, step count 0 and s = 0.
+  assign entry_ok = (u_seq.u_fetch.f_pc_r == {1'b0, entry}) && u_seq.u_fetch.f_valid_r
+                 && !u_seq.u_fetch.dec_valid_r
+                 && (u_seq.u_loop.depth_r == '0) && (u_seq.u_loop.lfsr_r == LFSR_SEED)
+                 && (u_seq.u_loop.pattern_r == PAT_SOLID) && (u_seq.u_loop.walk_r == '0)
+                 && (u_seq.u_loop.iter_r == '0)
+                 && (u_seq.group_steps_r == '0) && (u_seq.at_budget_r == (budget_r == '0))
+                 && !u_seq.mem_state_r && !u_seq.elem_active && !u_seq.pause_active_r;
+
+  assign rules_ok = instr_rules_ok(instr, mem_state_r);
+  assign test_clean = (take_err == ERR_NONE) && rules_ok;
+
+  // Program rules 7 to 9 on one instruction, entered with state s
+  function automatic logic instr_rules_ok(input logic [INSTR_W-1:0] word, input logic state);
+    elem_instr_t as_elem;
+    logic        ok;
+    logic        seen;
+    logic        s;
+    as_elem = elem_instr_t'(word);
+    ok      = 1'b1;
+    seen    = 1'b0;
+    s       = state;
+    unique case (word[INSTR_W-1-:OPCODE_W])
+      OPC_ELEMENT: begin
+        for (int j = 0; j < MAX_OPS; j++) begin
+          if ((OP_IDX_W'(j) <= as_elem.last_op) && (as_elem.ops[j].kind != OP_IDLE)) begin
+            if (as_elem.ops[j].kind == OP_WRITE) begin
+              ok = ok && seen;
+              s  = as_elem.ops[j].pol;
+            end else begin
+              ok = ok && (as_elem.ops[j].pol == s);
+            end
+            seen = 1'b1;
+          end
+        end
+      end
+      OPC_PAUSE: ;
+      default:   ok = !state;
+    endcase
+    return ok;
+  endfunction
+
+  function automatic logic state_after(input logic [INSTR_W-1:0] word, input logic state);
+    elem_instr_t as_elem;
+    logic        s;
+    as_elem = elem_instr_t'(word);
+    s       = state;
+    for (int j = 0; j < MAX_OPS; j++) begin
+      if ((OP_IDX_W'(j) <= as_elem.last_op) && (as_elem.ops[j].kind == OP_WRITE)) begin
+        s = as_elem.ops[j].pol;
+      end
+    end
+    return s;
+  endfunction
+
   // GHOST
   // Illegal words as the opcode table defines them, instructions executed in
-  // the group, the error of the run once one is taken, whether the run has
-  // an empty selection, the counted cycles of its drain (not held, fail
-  // capture idle), the cycles since the last instruction in which the run
-  // issued nothing although no element or pause was left, and whether STEPS
-  // was at all ones with no START in the cycle before.
+  // the group or test pass, the error of the run once one is taken, whether
+  // the run has an empty selection, the counted cycles of its drain (not
+  // held, fail capture idle), the cycles since the last instruction in which
+  // the run issued nothing although no element or pause was left, and whether
+  // STEPS was at all ones with no START in the cycle before.
   logic                    illegal;
   logic      [COUNT_W-1:0] group_exec_r;
   logic                    at_budget;
@@ -245,7 +421,7 @@ module cmb_seq_fv
       drain_count_r <= '0;
       wait_count_r  <= '0;
     end else begin
-      if (start || group_start) begin
+      if (start || group_start || predict_end) begin
         group_exec_r <= '0;
       end else if (exec && (group_exec_r != '1)) begin
         group_exec_r <= group_exec_r + 1'b1;
@@ -293,6 +469,9 @@ module cmb_seq_fv
 
   // Activity seen by the bench
   assign o_events = {
+    done_pulse && (err_code >= ERR_T_FIRST_OP),
+    done_pulse && trans_run_r && test_pass_r && aborted,
+    done_pulse && trans_run_r && test_pass_r && !aborted,
     done_pulse && (err_code == ERR_ILLEGAL_OPCODE),
     done_pulse && (err_code == ERR_STEP_BUDGET),
     done_pulse && empty_run_r,
@@ -301,6 +480,11 @@ module cmb_seq_fv
 
   // PROPERTIES, PROOF FORM
   // Immediate assertions and single-expression properties for SymbiYosys.
+  // The replay proof checks its own property alone.
+`ifdef REPLAY
+  a_test_pass_clean_f :
+  assert property (@(posedge i_clk) !rst_n || !take || !test_running_r || test_clean);
+`else
   a_within_budget_f :
   assert property (@(posedge i_clk) !rst_n || !busy || (STEP_W'(group_exec_r) <= budget_r));
 
@@ -345,6 +529,50 @@ module cmb_seq_fv
 
   a_steps_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !steps_full_r || (steps == '1));
+
+  a_entry_state_f :
+  assert property (@(posedge i_clk) !rst_n || !entry_due_r || entry_ok);
+
+  a_pass_switch_f :
+  assert property (@(posedge i_clk) !rst_n || (predict_end == u_seq.pass_switch));
+
+  a_predict_reads_only_f :
+  assert property (@(posedge i_clk)
+    !rst_n || !predict_slot_r || (slot.kind == OP_READ) || (slot.kind == OP_IDLE));
+
+  a_test_element_whole_f :
+  assert property (@(posedge i_clk) !rst_n || !test_element_r || u_seq.elem_active);
+
+  a_close_at_rest_f :
+  assert property (@(posedge i_clk) !rst_n || (slot.tmode != TM_CLOSE)
+    || (abort_in_test_r && !mem_state_r && !u_seq.elem_active));
+
+  a_no_check_after_abort_f :
+  assert property (@(posedge i_clk) !rst_n || (slot.tmode != TM_CHECK) || !abort_in_test_r);
+
+  a_held_abort_reported_f :
+  assert property (@(posedge i_clk) !rst_n || !done_pulse || !abort_in_test_r || aborted);
+
+  a_abort_stops_issue_f :
+  assert property (@(posedge i_clk) !rst_n || !abort_stop_r || (slot.kind == OP_IDLE));
+
+  a_end_slot_ends_pass_f :
+  assert property (@(posedge i_clk) !rst_n || !(done_pulse || u_seq.o_grp_end) || !test_issued_r);
+
+  a_nothing_after_end_slot_f :
+  assert property (@(posedge i_clk) !rst_n || !pass_ended_r || (slot.kind == OP_IDLE));
+
+  // The test pass replays the prediction pass only if the store keeps its
+  // words during a run. The proof of the any-word store assumes it, and the
+  // replay proof checks it.
+`ifdef FORMAL
+  m_test_pass_clean_f :
+  assume property (@(posedge i_clk) !rst_n || !take || !test_running_r || test_clean);
+`else
+  a_test_pass_clean_f :
+  assert property (@(posedge i_clk) !rst_n || !take || !test_running_r || test_clean);
+`endif
+`endif
 
 `ifdef FORMAL
   // Reset in the first step, as the bench does
@@ -402,6 +630,42 @@ module cmb_seq_fv
 
   a_steps_saturates :
   assert property (@(posedge i_clk) disable iff (!rst_n) steps == '1 && !start |=> steps == '1);
+
+  a_entry_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) group_start || predict_end |=> entry_ok);
+
+  a_pass_switch :
+  assert property (@(posedge i_clk) disable iff (!rst_n) predict_end == u_seq.pass_switch);
+
+  a_predict_reads_only :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    predict_slot_r |-> slot.kind inside {OP_READ, OP_IDLE});
+
+  a_test_element_whole :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    u_seq.elem_active && test_running_r && !(u_seq.elem_last && !hold) |=> u_seq.elem_active);
+
+  a_close_at_rest :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    slot.tmode == TM_CLOSE |-> abort_in_test_r && !mem_state_r && !u_seq.elem_active);
+
+  a_no_check_after_abort :
+  assert property (@(posedge i_clk) disable iff (!rst_n) abort_in_test_r |-> slot.tmode != TM_CHECK);
+
+  a_held_abort_reported :
+  assert property (@(posedge i_clk) disable iff (!rst_n) done_pulse && abort_in_test_r |-> aborted);
+
+  a_abort_stops_issue :
+  assert property (@(posedge i_clk) disable iff (!rst_n) abort_stop_r |-> slot.kind == OP_IDLE);
+
+  a_end_slot_ends_pass :
+  assert property (@(posedge i_clk) disable iff (!rst_n) done_pulse || u_seq.o_grp_end |-> !test_issued_r);
+
+  a_nothing_after_end_slot :
+  assert property (@(posedge i_clk) disable iff (!rst_n) pass_ended_r |-> slot.kind == OP_IDLE);
+
+  a_test_pass_clean :
+  assert property (@(posedge i_clk) disable iff (!rst_n) take && test_running_r |-> test_clean);
 `endif
 
 endmodule
