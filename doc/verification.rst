@@ -792,7 +792,7 @@ That proof now runs three seeds side by side.
      - unit and size
      - properties
      - engine, time
-   * - seq
+   * - seq, prove task
      - sequencer with fetch, loop stack, element engine and ROM of the
        default build, normal and transparent runs of every program source
        and of algorithms 0 to 4. Each read of the microcode store returns
@@ -815,19 +815,21 @@ That proof now runs three seeds side by side.
          an empty loop stack, the LFSR at its seed, solid background, step
          count 0 and s = 0
        * a prediction pass issues compare reads only, so never a write
-       * an element of a test pass is never cut. An ABORT in a test pass
-         ends it with the close slot, only where s = 0 and no element is
-         left, and the run reports ``aborted``. Outside a test pass an
-         ABORT stops issue at once
+       * an element of a test pass is never cut. Under an ABORT held in a
+         test pass an instruction is executed only while s = 1, a pause
+         ends at once, and where s = 0 and no element is left the close
+         slot follows and the run reports ``aborted``. Outside a test pass
+         an ABORT stops issue at once
        * the check or close slot ends every test pass that issued a slot,
          no slot follows it in the group, and a test pass that saw an ABORT
          has no check slot
      - PDR with three SAT seeds side by side, the first proof ends the
-       task, about 40 s on an idle machine (100 s under load)
+       task, 75 to 100 s on a loaded machine
    * - seq, replay task
      - the same wrapper with a store whose words 0 to 7 keep one free value
-       each for the whole proof (programs cannot leave them within the
-       budgets). No hold, ABORT or capture wait, elements of one address
+       each for the whole proof, because within the budgets no program
+       executes a later word. No hold, ABORT or capture wait, elements of
+       one address
      - * no error of any code is raised in a test pass, and every
          instruction it executes keeps program rules 7 to 9 (the prove task
          assumes this)

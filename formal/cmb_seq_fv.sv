@@ -238,6 +238,8 @@ module cmb_seq_fv
   logic            test_element_r;  // element of a test pass still owes a slot
   logic            abort_in_test_r;
   logic            abort_stop_r;
+  logic            held;  // ABORT accepted in this test pass
+  logic            held_at_rest_r;  // held with s = 0 and no element in the cycle before
   logic [PC_W-1:0] entry;
   logic            entry_ok;
   logic            rules_ok;
@@ -246,6 +248,7 @@ module cmb_seq_fv
   assign predict_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && trans_run_r && !test_pass_r
                     && ((mode_r.src != SRC_BUILTIN_SET) || (u_seq.dec_pc == PC_W'(ROM_LAST)));
   assign test_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && test_running_r;
+  assign held = abort_in_test_r || (abort && test_running_r);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -261,8 +264,10 @@ module cmb_seq_fv
       test_element_r  <= 1'b0;
       abort_in_test_r <= 1'b0;
       abort_stop_r    <= 1'b0;
+      held_at_rest_r  <= 1'b0;
     end else begin
       entry_due_r    <= group_start || predict_end;
+      held_at_rest_r <= held && test_running_r && !mem_state_r && !u_seq.elem_active && !aborted;
       predict_slot_r <= trans_run_r && !test_pass_r;
       test_slot_r    <= test_running_r;
       test_element_r <= u_seq.elem_active && test_running_r && !(u_seq.elem_last && !hold);
@@ -553,6 +558,15 @@ module cmb_seq_fv
   a_held_abort_reported_f :
   assert property (@(posedge i_clk) !rst_n || !done_pulse || !abort_in_test_r || aborted);
 
+  a_held_waits_for_state_f :
+  assert property (@(posedge i_clk) !rst_n || !held || !exec || mem_state_r);
+
+  a_held_at_rest_ends_f :
+  assert property (@(posedge i_clk) !rst_n || !held_at_rest_r || aborted);
+
+  a_held_cuts_pause_f :
+  assert property (@(posedge i_clk) !rst_n || !abort_in_test_r || !u_seq.pause_active_r);
+
   a_abort_stops_issue_f :
   assert property (@(posedge i_clk) !rst_n || !abort_stop_r || (slot.kind == OP_IDLE));
 
@@ -654,6 +668,16 @@ module cmb_seq_fv
 
   a_held_abort_reported :
   assert property (@(posedge i_clk) disable iff (!rst_n) done_pulse && abort_in_test_r |-> aborted);
+
+  a_held_waits_for_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) held && exec |-> mem_state_r);
+
+  a_held_at_rest_ends :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    held && test_running_r && !mem_state_r && !u_seq.elem_active && !aborted |=> aborted);
+
+  a_held_cuts_pause :
+  assert property (@(posedge i_clk) disable iff (!rst_n) abort_in_test_r |-> !u_seq.pause_active_r);
 
   a_abort_stops_issue :
   assert property (@(posedge i_clk) disable iff (!rst_n) abort_stop_r |-> slot.kind == OP_IDLE);
