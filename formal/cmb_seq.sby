@@ -5,7 +5,8 @@ replay
 [options]
 prove: mode prove
 replay: mode bmc
-# The replay is bounded at 20 cycles from reset.
+# Bounded at 20 cycles from reset, in which a test pass reaches its sixth
+# instruction.
 replay: depth 20
 timeout 900
 
