@@ -408,6 +408,32 @@ Cover points
 * ``c_fuse_rotation_program``: a segment collected from the chain for
   programming
 * ``c_fuse_pulse_cut``: a program pulse ended by a reset
+* ``c_trans_rule_first_op``: a transparent run ended with error 7
+* ``c_trans_rule_read_pol``: a transparent run ended with error 8
+* ``c_trans_rule_state``: a transparent run ended with error 9
+* ``c_trans_refused_rom``: a START refused with ``START_ERR`` 0xC
+* ``c_trans_refused_stop``: a START refused with ``START_ERR`` 0xA
+* ``c_trans_refused_retest``: a START refused with ``START_ERR`` 0xB
+* ``c_trans_abort_held``: an ABORT held in a test pass
+* ``c_trans_pause_cut``: a pause ended early by a held ABORT
+* ``c_trans_check_slot``: the check slot issued at the end of a test pass
+* ``c_trans_close_slot``: the close slot issued at the end of an aborted
+  test pass
+* ``c_trans_lost_by_reset``: a content-lost bit set by a core reset
+* ``c_trans_lost_por_clear``: a set content-lost bit cleared by ``i_por_n``
+* ``c_trans_lost_host_clear``: a set content-lost bit cleared by a write of 1
+  to ``TSTATE``
+* ``c_trans_check_1_lane``: a check of stepped signatures on an instance of
+  one lane
+* ``c_trans_check_2_lanes``: the same on an instance of two lanes
+* ``c_trans_check_5_lanes``: the same on an instance of five lanes
+* ``c_trans_check_differs``: a check that found the signatures different
+
+The default build has instances 8 to 32 bits wide (one lane), 40 and 64 bits
+wide (two lanes) and 144 bits wide (five lanes). Three and four lanes need
+widths of 65 to 128 bits, which this build does not have, so they have no
+cover point. The max build has all five lane counts, but its model carries
+no coverage counters.
 
 Suites of the option units
 ==========================
