@@ -914,6 +914,37 @@ void test_tr4() {
   check_assertions(*h);
 }
 
+// The widest instance with a stuck-at cell in its top lane, which must differ alone
+void test_wide_lanes() {
+  auto h = trans_harness(781, case_bound(0));
+  int inst = 0;
+  for (int i = 1; i < h->num_inst(); ++i) {
+    if (h->shape(i).width > h->shape(inst).width) inst = i;
+  }
+  const InstShape shape = h->shape(inst);
+  const uint32_t lanes = lanes_of(shape);
+  const uint32_t top_bit = 32 * (lanes - 1) + (shape.width - 32 * (lanes - 1)) / 2;
+  const uint32_t sel = 1u << inst;
+  note("instance %d, %u bits, %u lanes, stuck-at 1 on word 700 bit %u", inst, shape.width, lanes, top_bit);
+  fill(*h, inst, 0x7808);
+  h->mem(inst).add_fault("<x/1> 700:" + std::to_string(top_bit));
+  arm(*h, case_bound(trans_bound(*h, sel, 0xFFFF, kTransMarchProgram)));
+
+  const TransRun run = run_trans(*h, spec_for(kTransMarch, sel));
+  const RunResult& result = run.result;
+  check(!result.timeout && !result.start_refused, "wide lanes: timeout %d, START refused %d", result.timeout,
+        result.start_refused);
+  check(result.inst_fail == sel, "wide lanes: INST_FAIL 0x%x, expected 0x%x", result.inst_fail, sel);
+  uint32_t differ = 0;
+  for (uint32_t lane = 0; lane < lanes; ++lane) {
+    if (read_ok(*h, sig_pred(inst, lane)) != read_ok(*h, sig_test(inst, lane))) differ |= 1u << lane;
+  }
+  check(differ == 1u << (lanes - 1), "wide lanes: lanes 0x%x differ, only lane %u expected", differ, lanes - 1);
+  compare_model(*h, run, "wide lanes");
+  case_cycles = run.result.wall_cycles;
+  check_assertions(*h);
+}
+
 // TR-5: byte 0 of a byte write instance is left out of BYTE_MASK
 void test_tr5() {
   auto h = trans_harness(771, case_bound(0));
@@ -1303,6 +1334,7 @@ int main(int argc, char** argv) {
         {"trans_tr2_step_budget", test_tr2},
         {"trans_tr4_address_decoder", test_tr4},
         {"trans_tr5_byte_mask", test_tr5},
+        {"trans_wide_lanes", test_wide_lanes},
         {"trans_ecc_correction", test_ecc_correction},
         {"trans_start_refusals", test_start_refusals},
         {"trans_resets", test_resets}}},
