@@ -165,7 +165,7 @@ def command_draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     files = sorted(
         os.path.join(folder, name)
-        for folder in ("rtl/core", "rtl/wrap", "rtl/diag", "rtl/repair", "rtl/rom")
+        for folder in ("rtl/core", "rtl/wrap", "rtl/diag", "rtl/repair", "rtl/rom", "rtl/prim")
         if os.path.isdir(folder)
         for name in os.listdir(folder) if name.endswith(".sv"))
     if args.files:
