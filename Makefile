@@ -533,7 +533,7 @@ mutant-tap:
 mutant-seq:
 	@$(call UNIT_MAKE,seq) BUILDS=default
 mutant-regfile:
-	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_regfile_default
+	@$(call UNIT_MAKE,ctrl) ONLY="$(addprefix tb_ctrl_regfile_,$(or $(CASES),default))"
 mutant-scheduler:
 	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_scheduler_default
 mutant-fabric:
