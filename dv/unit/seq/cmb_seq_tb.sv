@@ -153,6 +153,16 @@ module cmb_seq_tb;
     grp_last      = (grp_idx + 1 >= num_groups);
   end
 
+  // RUN START MONITOR
+  // o_run_start may only follow a START by one cycle, also in the first cycle after a reset
+  bit          start_q;
+  int unsigned stray_run_starts;
+
+  always @(posedge clk) begin
+    if (rst_n && run_start && !start_q) stray_run_starts <= stray_run_starts + 1;
+    start_q <= rst_n && start;
+  end
+
   // RANDOM SOURCE
   int unsigned rng_state;
 
@@ -1359,6 +1369,7 @@ module cmb_seq_tb;
     check(!busy && slot == SLOT_IDLE && !done_pulse, "reset did not stop the run");
     rst_n = 1'b1;
     rerun_against_reference("the reference run after power-up");
+    check(stray_run_starts == 0, $sformatf("%0d run starts without a START", stray_run_starts));
     end_case();
 
     // MARCH C- TARGET
