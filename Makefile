@@ -528,6 +528,9 @@ MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
 mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-dir $(BUILD_DIR)
 
+.PHONY: mutant-prim
+mutant-prim:
+	@$(call UNIT_MAKE,prim)
 mutant-tap:
 	@$(call UNIT_MAKE,tap) $(if $(CASES),PHASES="$(CASES)")
 mutant-seq:

@@ -6,6 +6,9 @@ module tb_prim;
   localparam int unsigned RF_DEPTH = 12;
   localparam int unsigned RF_WIDTH = 20;
   localparam int unsigned CYCLES = 20000;
+  localparam int unsigned TREE_N = 20;  // three nodes below the root at a fan-in of eight
+  localparam int unsigned TREE_WIDTH = 6;
+  localparam int unsigned TREE_LEVELS = 2;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -87,6 +90,49 @@ module tb_prim;
       .o_rst_n(rst_out_n)
   );
 
+  // REGISTERED TREES
+  logic [    TREE_N-1:0][TREE_WIDTH-1:0] or_in;
+  logic [TREE_WIDTH-1:0]                 or_out;
+  logic [TREE_WIDTH-1:0]                 broadcast_in;
+  logic [    TREE_N-1:0][TREE_WIDTH-1:0] broadcast_out;
+  logic [    TREE_N-1:0][TREE_WIDTH-1:0] vector_in;
+  logic [    TREE_N-1:0][TREE_WIDTH-1:0] vector_out;
+
+  cmb_or_tree #(
+      .WIDTH (TREE_WIDTH),
+      .N     (TREE_N),
+      .LEVELS(TREE_LEVELS)
+  ) u_or_tree (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_data (or_in),
+      .o_data (or_out)
+  );
+
+  cmb_fanout_tree #(
+      .WIDTH    (TREE_WIDTH),
+      .N        (TREE_N),
+      .BROADCAST(1'b1),
+      .LEVELS   (TREE_LEVELS)
+  ) u_broadcast_tree (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_data (broadcast_in),
+      .o_data (broadcast_out)
+  );
+
+  cmb_fanout_tree #(
+      .WIDTH    (TREE_WIDTH),
+      .N        (TREE_N),
+      .BROADCAST(1'b0),
+      .LEVELS   (TREE_LEVELS)
+  ) u_vector_tree (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_data (vector_in),
+      .o_data (vector_out)
+  );
+
   task automatic check(input bit ok, input string what);
     if (!ok) begin
       errors++;
@@ -111,6 +157,10 @@ module tb_prim;
     logic [RF_WIDTH-1:0] expect_rdata;
     bit expect_valid;
     int unsigned push_bias;
+    logic [TREE_WIDTH-1:0] or_queue[$];
+    logic [TREE_WIDTH-1:0] broadcast_queue[$];
+    logic [TREE_N-1:0][TREE_WIDTH-1:0] vector_queue[$];
+    logic [TREE_WIDTH-1:0] or_all;
 
     rst_n = 1'b0;
     fifo_push = 1'b0;
@@ -123,6 +173,9 @@ module tb_prim;
     rf_wdata = '0;
     sync_in = 1'b0;
     rst_in_n = 1'b0;
+    or_in = '0;
+    broadcast_in = '0;
+    vector_in = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -187,6 +240,36 @@ module tb_prim;
     rf_we = 1'b0;
     rf_re = 1'b0;
     end_case("rf_random_against_array");
+
+    // Trees against delay lines. Most OR inputs are 0, as in the count and
+    // record returns, so that a lost word shows in the OR.
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      or_all = '0;
+      for (int unsigned i = 0; i < TREE_N; i++) begin
+        or_in[i] = (rng() % 16 == 0) ? TREE_WIDTH'(rng()) : '0;
+        or_all = or_all | or_in[i];
+        vector_in[i] = TREE_WIDTH'(rng());
+      end
+      broadcast_in = TREE_WIDTH'(rng());
+      if (or_queue.size() == TREE_LEVELS) begin
+        check(or_out == or_queue.pop_front(), "OR tree output");
+        check(broadcast_out == {TREE_N{broadcast_queue.pop_front()}}, "broadcast leaves");
+        check(vector_out == vector_queue.pop_front(), "vector leaves");
+      end
+      or_queue.push_back(or_all);
+      broadcast_queue.push_back(broadcast_in);
+      vector_queue.push_back(vector_in);
+      @(posedge clk);
+      #1;
+    end
+    end_case("trees_random_against_delay_lines");
+
+    // Trees cleared by reset
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    check(or_out == '0 && broadcast_out == '0 && vector_out == '0, "tree output after reset");
+    end_case("trees_reset");
 
     // Synchronizer latency and reset synchronizer release
     sync_in = 1'b1;
