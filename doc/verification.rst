@@ -131,7 +131,9 @@ Suites
    * - unit-prim
      - FIFO against a queue with full and empty phases and a reset while
        holding entries, register file against an array with reads and writes
-       on one address, synchronizer and reset synchronizer latency
+       on one address, synchronizer and reset synchronizer latency, OR tree
+       and broadcast and vector fan-out trees against delay lines and after
+       a reset
      - none
    * - unit-tap
      - every TAP state and TMS arc against an independent state table,
@@ -833,6 +835,54 @@ Suites of the option units
        unmapped on both hosts, ``START_ERR`` stays 0, and a START with the
        transparent bit runs algorithm 4 as a plain run
      - lean, default variant
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds the planted faults, one row each with its
+file, line, class, old and new text and the make target that kills it.
+``scripts/mutants.py draw`` takes the lines with ``shuf`` from the given files,
+half from control files where there are any, and changes each line with the
+first operator of a fixed list that applies. ``make mutants`` applies every
+active row to a copy of the tree and runs its target there. A build error or a
+wall-clock time-out counts as not run, whereas the cycle watchdog of a
+testbench counts as a kill.
+
+Rows are only added. A row is retired, with the reason in its ``active``
+column, when it does not build or its line is gone, and a redraw on the same
+files takes its place. When edits above a row move its line, the row gets the
+new line number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed by their target
+     - 61
+   * - proved equivalent by eqy in ``dv/mutants/equivalence``
+     - 4 (M03, M18, M23, M39)
+   * - waived in ``dv/mutants/waivers.txt``, with a qualified proof
+     - 1 (M11)
+   * - retired
+     - 16 (M05, M17, M34 to M36, M40, M45, M46, M52, M55 to M57, M75 to M77,
+       M80)
+
+Notes on the rows:
+
+* The draw cannot be limited to the lines that a change added, so the rows
+  for transparent runs (M62 to M74) were drawn over the whole files of the
+  sequencer, the wrapper and the register file. Five of them (M62, M63, M67,
+  M69, M73) sit on transparent logic.
+* M73 changes the ROM refusal of START, which only a build without the ROM
+  option can see, so its target runs the register file bench of the lean
+  build.
+* M64 sets the sequencer's run start out of reset. The only reader at the top
+  gates it with the ROM run flag, so unit-seq checks that the run start
+  follows a START only, also after a reset.
+* M67 is killed by the assertion ``a_write_after_its_read`` of
+  ``cmb_wrap_trans``. M78, M79, M81 and M82 are killed in unit-prim, by the
+  trees' own latency assertions ahead of the bench's delay-line checks.
 
 Formal proofs
 =============
