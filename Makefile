@@ -528,12 +528,15 @@ MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
 mutants:
 	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-dir $(BUILD_DIR)
 
+.PHONY: mutant-prim
+mutant-prim:
+	@$(call UNIT_MAKE,prim)
 mutant-tap:
 	@$(call UNIT_MAKE,tap) $(if $(CASES),PHASES="$(CASES)")
 mutant-seq:
 	@$(call UNIT_MAKE,seq) BUILDS=default
 mutant-regfile:
-	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_regfile_default
+	@$(call UNIT_MAKE,ctrl) ONLY="$(addprefix tb_ctrl_regfile_,$(or $(CASES),default))"
 mutant-scheduler:
 	@$(call UNIT_MAKE,ctrl) ONLY=tb_ctrl_scheduler_default
 mutant-fabric:
