@@ -3056,12 +3056,12 @@ ABORT
   start content. The group's signatures are not compared, so its
   ``INST_FAIL`` bits stay 0, and later groups are not run. ``PC`` then shows
   the entry of the element after which the ABORT took effect, or of the
-  instruction at which it took effect at once. An ABORT accepted after the
-  last element of a test pass but before its END takes effect at once, so
-  the close slot goes out and nothing is compared.
-* **After the END of a test pass.** The ABORT acts as between groups. The
-  check slot of that pass is still issued, so the group's signatures are
-  compared, and the run ends with ``aborted`` = 1.
+  instruction at which it took effect at once.
+* **After the END of a test pass.** The END of a test pass takes effect in
+  the cycle in which the last slot of its last element leaves the sequencer.
+  An ABORT accepted in that cycle or later acts as between groups. The check
+  slot of that pass is still issued, so the group's signatures are compared,
+  and the run ends with ``aborted`` = 1.
 * A second ABORT while one is held changes nothing.
 
 Loops need s = 0 at their boundaries, so a held ABORT waits at most for the
@@ -3111,6 +3111,10 @@ read, but no initializing write, and it compares by signature. The classes of
 fault that March C- detects and transparent March C- can miss are:
 
 * single-bit faults of an ECC instance, which the memory corrects (see above);
+* write disturb faults (a write of the value a cell already holds flips it).
+  Every write of a transparent element inverts the word it writes, so the
+  run never writes a word with the value it holds. March C- sensitizes these
+  faults only through its initializing write;
 * faults that need two cells to hold a given pair of values, such as a
   coupling fault whose victim must hold one value while its aggressor makes
   one transition. The run makes only the transitions that c allows, so it
@@ -3128,10 +3132,10 @@ followed by a write at the same address adds G idle slots, and no other idle
 slot is added between addresses. The turnaround slots have kind 3, carry the
 element's fields and never carry ``first`` or ``advance``. In the prediction
 pass each ELEMENT without a compare read may add one more idle slot between
-elements. Transparent March C- on a 4,096-word
-instance takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES`` with N
-= 4,096 (123,008 with G = 4), and four instances of different depths in one
-group take at most the deepest one's time plus 128 cycles.
+elements. Transparent March C- on a group whose deepest instance has N words
+takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES`` (123,008 for
+N = 4,096 with G = 4), and four instances of different depths in one group
+take at most the deepest one's time plus 128 cycles.
 
 Register words
 --------------
