@@ -3112,8 +3112,8 @@ fault that March C- detects and transparent March C- can miss are:
 
 * single-bit faults of an ECC instance, which the memory corrects (see above);
 * write disturb faults (a write of the value a cell already holds flips it).
-  Every write of a transparent element inverts the word it writes, so the
-  run never writes a word with the value it holds. March C- sensitizes these
+  Every write of transparent March C- inverts the word it writes, so the run
+  never writes a word with the value it holds. March C- sensitizes these
   faults only through its initializing write;
 * faults that need two cells to hold a given pair of values, such as a
   coupling fault whose victim must hold one value while its aggressor makes
