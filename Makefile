@@ -30,7 +30,8 @@ VFLAGS_LINT := --lint-only -Wall --top-module cmb_top
 VARIANTS    := no-repair no-diag no-rom no-apb
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag test-model test-top test-top-model test-lean \
-	test-max test-max-big test-max-all test-campaign-model test-campaign test-diag-model test-diag test-diag-garbage test-diag-replay-a \
+	test-max test-max-big test-max-all test-campaign-model test-campaign test-trans-campaign-model test-trans-campaign \
+	test-trans-abort test-trans-reset test-diag-model test-diag test-diag-garbage test-diag-replay-a \
 	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
 	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
 	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-harden test-pnr \
@@ -99,7 +100,7 @@ TEST_DIR := $(abspath $(BUILD_DIR))/test
 # starts each suite as soon as its binary is ready. A suite whose binary fails
 # to build leaves no output, which the summary counts as a failure. The longest
 # runs and their models start first, so that none of them ends the stage alone.
-LONG_SUITES := test-campaign test-fuse-load test-max-big test-fuse-cut test-chain-serial-max \
+LONG_SUITES := test-campaign test-trans-campaign test-fuse-load test-max-big test-fuse-cut test-chain-serial-max \
 	test-top-model unit-wrap
 test:
 	@mkdir -p $(TEST_DIR)
@@ -285,6 +286,23 @@ test-campaign-model:
 test-campaign:
 	$(call run_suite,test-campaign,campaign_rtl,--jobs $(JOBS))
 
+# Transparent March C- on the same faults, against March C- in the model
+TRANS_CAMPAIGN_SRC := dv/tests/campaign/cmb_fault_list.cpp dv/tests/campaign/cmb_transparent.cpp
+$(eval $(call tb_rule,campaign_trans_rtl,$(BUILD_DIR)/tb/cmb_campaign.f,$(TRANS_CAMPAIGN_SRC) \
+  dv/tests/campaign/campaign_trans_rtl.cpp))
+$(BUILD_DIR)/tb/campaign_trans_rtl/campaign_trans_rtl: $(BUILD_DIR)/tb/cmb_campaign.f dv/cfg/campaign/cmb_cfg_pkg.sv
+
+$(BUILD_DIR)/tb/campaign_trans_model/campaign_trans_model: $(MODEL_CPP) $(wildcard dv/model/*.h dv/tests/campaign/*)
+	@mkdir -p $(@D)
+	$(CXX_TEST) $(MODEL_CPP) $(TRANS_CAMPAIGN_SRC) dv/tests/campaign/campaign_trans_model.cpp -o $@ \
+	  || { echo "BUILD FAILED campaign_trans_model"; exit 1; }
+
+test-trans-campaign-model:
+	$(call run_suite,test-trans-campaign-model,campaign_trans_model,$(CURDIR)/dv/cfg/campaign/cmb_cfg_pkg.sv)
+
+test-trans-campaign:
+	$(call run_suite,test-trans-campaign,campaign_trans_rtl,--jobs $(JOBS))
+
 # Fuse image model in plain C++, fuse controller at the top of the default build
 $(BUILD_DIR)/tb/fuse_image/fuse_image: dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp \
   $(wildcard dv/model/*.h) dv/tests/model/test_fuse_image.cpp
@@ -427,6 +445,17 @@ $(eval $(call tb_rule,fuse_timing,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp 
 test-fuse-timing:
 	$(call run_suite,test-fuse-timing,fuse_timing,)
 
+# ABORT swept over both passes of transparent runs from both hosts, ABORT held
+# over a pause (TR-3), and the content-lost bit against core resets
+$(eval $(call tb_rule,trans_abort,rtl/cmb_default.f,dv/tests/campaign/cmb_transparent.cpp \
+  dv/tests/top/cmb_trans_abort_test.cpp))
+
+test-trans-abort:
+	$(call run_suite,test-trans-abort,trans_abort,abort)
+
+test-trans-reset:
+	$(call run_suite,test-trans-reset,trans_abort,reset)
+
 # APB and TAP access at the top: wait states, refusals, transfers and commands
 # met by a reset, and register values after pulses of the core resets
 $(eval $(call tb_rule,access,rtl/cmb_default.f,dv/tests/top/cmb_access_test.cpp))
@@ -481,7 +510,8 @@ $(addprefix test-option-,$(VARIANTS)): test-option-%:
 # Binary of each suite
 SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_lean \
 	test-max:build_max test-max-big:build_max test-max-all:build_max test-model:test_model \
-	test-campaign-model:campaign_model test-campaign:campaign_rtl test-fuse-image:fuse_image \
+	test-campaign-model:campaign_model test-campaign:campaign_rtl test-trans-campaign-model:campaign_trans_model \
+	test-trans-campaign:campaign_trans_rtl test-fuse-image:fuse_image \
 	test-fuse-load:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
 	test-diag-model:test_fail_log test-diag:diag_default test-diag-garbage:diag_default \
 	test-diag-replay-a:diag_default test-diag-replay-b:diag_default test-diag-max:diag_max \
@@ -490,7 +520,7 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
 	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-audit-ops:audit_ops test-meet:meet_default test-pc-width:pc_width \
 	test-fuse-timing:fuse_timing test-access:access test-harden:harden test-pnr:pnr_top \
-	test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
+	test-trans-abort:trans_abort test-trans-reset:trans_abort test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \
 	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant))
