@@ -41,6 +41,12 @@ Test results
   one word on instances without column mux, which solid and checkerboard
   backgrounds cannot sensitize. The misses are printed by
   test-campaign-model.
+* Transparent March C- misses 50 write disturb faults (``<00/1>``,
+  ``<11/0>``) of the campaign that March C- detects through its initializing
+  write. A transparent run never writes a word with the value it holds, so
+  it cannot sensitize them, but the specification does not list them among
+  the classes it may miss. test-trans-campaign-model and
+  test-trans-campaign report them in trans_campaign_wdf_misses.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
 * The replay cases of test-diag-max and test-diag-replay-* bound the extra

@@ -210,6 +210,31 @@ Suites
        background, loop kind, hammer and a pause, each compared with the
        reference model instance by instance
      - campaign configuration
+   * - test-trans-campaign-model, test-trans-campaign
+     - transparent March C- from seeded random contents on the same 5,000
+       faults, against March C- in the reference model. Every fault that
+       March C- detects and transparent March C- misses is printed with its
+       class, and a miss outside the classes that the specification lists
+       fails. The RTL runs compare ``INST_FAIL``, ``FAIL_COUNT``, both
+       signatures of every lane, ``STEPS``, the cycle budget and the memory
+       contents at the end with an access-by-access prediction.
+     - campaign configuration
+   * - test-trans-abort
+     - ABORT from APB and from the TAP at every element boundary, between the
+       passes, between groups and at seeded random cycles of transparent
+       March C- on instances 3 and 6 in one group and in two groups. Each
+       aborted run must end with ``done`` and ``aborted``, the memory back at
+       its start contents, ``INST_FAIL`` at 0, the accesses cut where the
+       specification says and ``done`` within 2 x (2 + G) x L + 64 cycles.
+       TR-3 holds an ABORT over the pause of a loaded loop.
+     - default
+   * - test-trans-reset
+     - core resets in the test pass (including its retention pause), in the
+       prediction pass, after ``done`` and in a run that is not transparent,
+       against the content-lost bits of every instance, kept through a
+       second core reset and cleared by ``i_por_n`` and by writes of 1 from
+       both hosts
+     - default
 
 The campaign configuration (``dv/cfg/campaign/cmb_cfg_pkg.sv``) replaces the
 build's instance table with 32 instances of 64 to 512 words, 13 of them with a
