@@ -26,20 +26,38 @@ int main(int argc, char** argv) {
   int misses = 0;
   int wdf_misses = 0;  // the run writes no word with its own value, and no listed class covers them
   int restored_errors = 0;
+  int disagreements = 0;
   for (uint32_t r = 0; r < runs; ++r) {
     std::vector<MemModel> start = trans_campaign_memories(shapes, faults, r);
 
-    // March C- on copies, every instance in one run
+    // Transparent March C- and March C- on copies, every instance in one run
     std::vector<MemModel> copies = start;
     std::vector<MemModel*> pointers;
     for (MemModel& copy : copies) pointers.push_back(&copy);
     RunConfig config;
-    config.mode = 1;
+    config.mode = kModeTransMarchC;
+    const RunOutcome model = RefModel(shapes).run(config, pointers);
+    const std::vector<MemModel> model_ends = copies;
+    copies = start;
+    config.mode = builtin_mode(kAlgMarchC);
     const RunOutcome reference = RefModel(shapes).run(config, pointers);
 
     for (uint32_t i = 0; i < shapes.size(); ++i) {
       MemModel mem = start[i];
-      const bool hit = transparent_march(mem).differ();
+      const TransSignatures sig = transparent_march(mem);
+      const bool hit = sig.differ();
+
+      // The reference model against the access-by-access prediction
+      bool same = ((model.inst_fail >> i) & 1u) == (hit ? 1u : 0u) && same_contents(mem, model_ends[i]);
+      for (uint32_t lane = 0; lane < kTransLanes; ++lane) {
+        const bool used = lane < sig.pred.size();
+        same = same && model.sig_pred[i][lane] == (used ? sig.pred[lane] : 0) &&
+               model.sig_test[i][lane] == (used ? sig.test[lane] : 0);
+      }
+      if (!same) {
+        std::printf("run %u inst %u: the reference model and the prediction differ\n", r, i);
+        ++disagreements;
+      }
       const CampaignFault* fault = nullptr;
       for (const CampaignFault& f : faults) {
         if (f.run == r && f.inst == i) fault = &f;
@@ -84,6 +102,9 @@ int main(int argc, char** argv) {
   std::printf("%s trans_campaign_restored (%d instances without a fault changed)\n",
               restored_errors ? "FAIL" : "PASS", restored_errors);
   failed += restored_errors != 0;
-  std::printf("%d passed, %d failed\n", 3 - failed, failed);
+  std::printf("%s trans_campaign_model_agrees (%d instances differ)\n", disagreements ? "FAIL" : "PASS",
+              disagreements);
+  failed += disagreements != 0;
+  std::printf("%d passed, %d failed\n", 4 - failed, failed);
   return failed ? 1 : 0;
 }

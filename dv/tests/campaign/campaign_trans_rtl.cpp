@@ -79,7 +79,11 @@ int worker(int worker_index, int jobs, uint32_t first, uint32_t last, int fd) {
     std::vector<MemModel*> pointers;
     for (MemModel& copy : copies) pointers.push_back(&copy);
     RunConfig config;
-    config.mode = 1;
+    config.mode = kModeTransMarchC;
+    const RunOutcome model = RefModel(shapes).run(config, pointers);
+    std::vector<MemModel> model_ends = copies;
+    copies = start;
+    config.mode = builtin_mode(kAlgMarchC);
     const RunOutcome march = RefModel(shapes).run(config, pointers);
 
     RunSpec spec;
@@ -111,6 +115,31 @@ int worker(int worker_index, int jobs, uint32_t first, uint32_t last, int fd) {
     if (seen.run_cycles > budget * groups) {
       disagree("RUN_CYCLES " + std::to_string(seen.run_cycles) + " past the budget " + std::to_string(budget * groups));
     }
+    // The reference model against the access-by-access prediction
+    if (model.inst_fail != want_fail || model.steps != 12 * groups || model.err_code != 0 || model.aborted) {
+      std::snprintf(text, sizeof(text), "model INST_FAIL 0x%08x STEPS %u err %u aborted %d, prediction 0x%08x %zu",
+                    model.inst_fail, model.steps, model.err_code, model.aborted, want_fail, 12 * groups);
+      disagree(text);
+    }
+    for (int i = 0; i < h.num_inst(); ++i) {
+      for (uint32_t lane = 0; lane < kTransLanes; ++lane) {
+        const bool used = lane < want[i].pred.size();
+        if (model.sig_pred[i][lane] == (used ? want[i].pred[lane] : 0) &&
+            model.sig_test[i][lane] == (used ? want[i].test[lane] : 0)) {
+          continue;
+        }
+        std::snprintf(text, sizeof(text), "inst %d lane %u: model signatures 0x%08x 0x%08x, prediction 0x%08x 0x%08x",
+                      i, lane, model.sig_pred[i][lane], model.sig_test[i][lane], used ? want[i].pred[lane] : 0,
+                      used ? want[i].test[lane] : 0);
+        disagree(text);
+      }
+      std::string difference;
+      if (!same_contents(ends[i], model_ends[i], &difference)) {
+        disagree("inst " + std::to_string(i) + " at the end of the model run: " + difference);
+      }
+    }
+
+    // The RTL
     if (seen.inst_fail != want_fail) {
       std::snprintf(text, sizeof(text), "INST_FAIL 0x%08x, expected 0x%08x", seen.inst_fail, want_fail);
       disagree(text);
