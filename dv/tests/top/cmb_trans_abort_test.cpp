@@ -318,9 +318,9 @@ Reference reference_run(Bench& bench, const Setup& s) {
 }
 
 // EXPECTED COUNTS
-// Reads and writes of each member for an ABORT accepted in a given cycle. Before
-// the test pass of a group issue stops at once, so the slots issued before that
-// cycle complete. In the test pass the ABORT waits for the end of the second or
+// Reads and writes of each member when the first slot not issued would leave the
+// sequencer in a given cycle. Before the test pass of a group issue stops at
+// once, so the slots issued before that cycle complete. In the test pass the ABORT waits for the end of the second or
 // fourth element, where s is back to 0, or for the end of the final read.
 using Counts = std::vector<std::pair<uint32_t, uint32_t>>;
 
@@ -425,11 +425,13 @@ void abort_case(Bench& bench, const Setup& s, const Reference& ref, Master via, 
   }
   check_restored(h, start, members(s), label);
 
-  // Accesses against the ABORT's cycle, within a cycle of it for the cut at once
+  // Accesses against the ABORT's cycle. The slot leaving the sequencer in the
+  // accepted cycle is still issued.
   bool matched = false;
-  const Counts low = counts_at(h, s, ref, earliest > 0 ? earliest - 1 : 0);
+  const uint64_t from = via == Master::kApb ? earliest + 1 : earliest;
+  const Counts low = counts_at(h, s, ref, from);
   const Counts high = counts_at(h, s, ref, latest + 1);
-  for (uint64_t cycle = earliest > 0 ? earliest - 1 : 0; cycle <= latest + 1 && !matched; ++cycle) {
+  for (uint64_t cycle = from; cycle <= latest + 1 && !matched; ++cycle) {
     const Counts want = counts_at(h, s, ref, cycle);
     matched = true;
     for (const int i : members(s)) matched = matched && t.count(i, false) == want[i].first && t.count(i, true) == want[i].second;
@@ -439,15 +441,26 @@ void abort_case(Bench& bench, const Setup& s, const Reference& ref, Master via, 
           t.count(i, false), t.count(i, true), low[i].first, low[i].second, high[i].first, high[i].second);
   }
 
-  // The prediction signature is complete once the group's test pass has begun
-  if (earliest > ref.groups[group].first[5] + 1) {
+  // Signatures: earlier groups complete, the aborted group's prediction complete
+  // once its test pass has begun, later groups at the seed of the clear slot
+  for (size_t g = 0; g < s.groups.size(); ++g) {
+    const bool complete = g < group;
+    const bool predicted_only = g == group && earliest > ref.groups[g].first[5] + 1;
+    const bool seed = g > group;
+    if (!complete && !predicted_only && !seed) continue;
     for (int i = 0; i < h.num_inst(); ++i) {
-      if (!((s.groups[group] >> i) & 1u)) continue;
-      const TransSignatures want = transparent_march(predicted[i]);
+      if (!((s.groups[g] >> i) & 1u)) continue;
+      TransSignatures want = transparent_march(predicted[i]);
+      if (seed) want.pred.assign(want.pred.size(), kTransSeed);
+      if (seed) want.test.assign(want.test.size(), kTransSeed);
       for (uint32_t lane = 0; lane < want.pred.size(); ++lane) {
-        const uint32_t seen = read_ok(h, Master::kApb, sig_pred_addr(i, lane));
-        check(seen == want.pred[lane], "%s: SIG_PRED[%d][%u] 0x%08x, expected 0x%08x", label.c_str(), i, lane, seen,
+        const uint32_t pred = read_ok(h, Master::kApb, sig_pred_addr(i, lane));
+        check(pred == want.pred[lane], "%s: SIG_PRED[%d][%u] 0x%08x, expected 0x%08x", label.c_str(), i, lane, pred,
               want.pred[lane]);
+        if (predicted_only) continue;
+        const uint32_t test = read_ok(h, Master::kApb, sig_test_addr(i, lane));
+        check(test == want.test[lane], "%s: SIG_TEST[%d][%u] 0x%08x, expected 0x%08x", label.c_str(), i, lane, test,
+              want.test[lane]);
       }
     }
   }
