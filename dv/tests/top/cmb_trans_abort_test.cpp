@@ -618,20 +618,24 @@ void expect_lost(Harness& h, Master via, uint32_t want, const std::string& label
   check(seen == want, "%s: content-lost bits 0x%02x, expected 0x%02x", label.c_str(), seen, want);
 }
 
-// Core reset at a cycle from START accepted of a transparent run. An APB read of
-// TSTATE[first] waits through the reset and is served in the first cycle after it.
-uint32_t reset_run_at(Bench& bench, const Setup& s, uint32_t mode, uint64_t cycle, int first, const std::string& label) {
+// Core reset (or i_por_n) at a cycle from START accepted of a transparent run. An
+// APB read of TSTATE[first] waits through the reset and is served in the first
+// cycle after it.
+uint32_t reset_run_at(Bench& bench, const Setup& s, uint32_t mode, uint64_t cycle, int first, const std::string& label,
+                      bool por = false) {
   Harness& h = bench.h();
   bench.refill();
   bench.configure(s, mode);
   const uint64_t accepted = bench.start(label);
   h.clock(accepted + cycle - h.cycle());
   check(h.busy(), "%s: run not busy at the reset", label.c_str());
-  h.set_rst_n(false);
+  if (por) h.set_por_n(false);
+  else h.set_rst_n(false);
   h.clock(4);
   const size_t index = h.apb().post(apb_transfer(false, tstate_addr(first)));
   h.clock(2);
   h.set_rst_n(true);
+  h.set_por_n(true);
   h.apb().wait_idle();
   const ApbBfm::Transfer read = h.apb().results()[index];
   check(read.done && !read.slverr && !read.timeout, "%s: TSTATE read after the reset failed", label.c_str());
@@ -670,6 +674,15 @@ void content_lost_test_pass() {
   expect_lost(h, Master::kApb, 1u << kFirst, label);
   bench.por_reset();
   expect_lost(h, Master::kApb, 0, "i_por_n");
+
+  // i_por_n falling in a test pass clears a bit set earlier and sets none
+  label = "reset in the test pass of group {6}, again";
+  reset_run_at(bench, s, kTransMarch, (second.first[8] + second.last[8]) / 2, kSecond, label);
+  expect_lost(h, Master::kApb, 1u << kSecond, label);
+  label = "i_por_n in the test pass of group {3}";
+  first = reset_run_at(bench, s, kTransMarch, (first_group.first[6] + first_group.last[6]) / 2, kFirst, label, true);
+  check(first == 0, "%s: first TSTATE[3] read after the reset 0x%x", label.c_str(), first);
+  expect_lost(h, Master::kApb, 0, label);
   case_cycles = h.cycle();
 }
 
