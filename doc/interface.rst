@@ -2897,7 +2897,8 @@ backgrounds and LFSR words. The memory state s is 0 when a pass starts.
   added, so every operation at one address ends before the first operation
   at the next address, in every wrapper of the group alike.
 * **Check.** After the test pass each member wrapper compares its two
-  signatures, lane by lane. A difference in any lane sets the instance's
+  signatures, lane by lane. Every test pass that ends at its END is followed
+  by the check slot, also one that issued no slot. A difference in any lane sets the instance's
   ``INST_FAIL`` bit and counts one in ``FAIL_COUNT``, and ``STATUS.fail``
   is set at the end of the run as usual. Reads never set ``INST_FAIL``
   directly in a transparent run.
@@ -2960,8 +2961,9 @@ read data XOR the read's mask, the test pass the raw read data. A word wider
 than 32 bits keeps one MISR per lane because an XOR fold of the lanes
 cancels an error that inverts a whole 64-bit or 128-bit word.
 
-Every signature is set to 0xFFFFFFFF by a core reset and by the clear slot
-of every run (memory runs of any mode, error 6 included, every instance,
+A transparent run carries one clear slot, its first slot. Its test passes
+and later groups carry none. Every signature is set to 0xFFFFFFFF by a core
+reset and by the clear slot of every run (memory runs of any mode, error 6 included, every instance,
 member or not), so a run that is not transparent leaves the seed. Lanes past the instance width
 read 0.
 
@@ -3023,7 +3025,8 @@ response). The causes are checked in this order:
    * - Cause
      - ``START_ERR``
    * - A run, the chain or the fuse controller is busy (see
-       `Start and end`_), or ``MODE.src`` = 3 in a build without ROM test
+       `Start and end`_), ``MODE.src`` = 3 in a build without ROM test, or
+       ``CTRL`` carries more than one command
      - unchanged
    * - ``MODE.transparent`` with ``MODE.src`` = 3 (ROM run)
      - 0xC
@@ -3074,7 +3077,8 @@ A core reset in the middle of a test pass can leave words inverted or half
 written. Each instance therefore has a content-lost bit (``TSTATE[i]`` bit 0).
 The instances of a group are marked from the cycle in which the first slot
 of the group's test pass reaches them (t + ``FABRIC_LAT``) until the check or
-close slot of that pass reaches them. A core reset (``i_rst_n`` low) while an
+close slot of that pass has passed the wrapper's stimulus stage
+(t + ``FABRIC_LAT`` + 6 - ``read_lat``), after the pass's last write. A core reset (``i_rst_n`` low) while an
 instance is marked sets its content-lost bit. The bit is kept through
 ``i_rst_n``, cleared by ``i_por_n`` (also when ``i_por_n`` falls during a test
 pass) and cleared by writing 1 to ``TSTATE[i]`` bit 0. A core reset in the prediction pass, or outside a transparent run,
@@ -3136,7 +3140,10 @@ Each instance i has 16 words at 0x200 + 16i. They are read through the same
 registered request fan-out and return tree as ``FAIL_COUNT``, so a read
 returns the value of cycle s + 1 + ``FABRIC_LAT`` and a write to ``TSTATE``
 takes effect in that cycle. Words of instances at or above ``NUM_INST`` and
-the unused words of a block read 0 and ignore writes. Without
+the unused words of a block read 0. A write to a ``SIG_PRED`` or ``SIG_TEST``
+word is refused at every instance, as a write to a read-only register. A
+write to any other word of the block is accepted, and past ``NUM_INST`` or on
+an unused word it changes nothing. Without
 ``HAS_TRANSPARENT`` the range 0x200 to 0x3FF is unmapped.
 
 .. list-table::

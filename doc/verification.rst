@@ -172,8 +172,16 @@ Suites
        saturating fail counter, functional path in reset and test mode, pops
        with and without send and the record at its fixed latency, count reads
        and clear, the registered hold level, and a wrapper failing on every
-       read drained at one record per cycle without a hold
-     - 8 instances of default, 8 of max (including 64K x 144)
+       read drained at one record per cycle without a hold. Transparent
+       runs: the write data of every test pass write against a content
+       register model, a pair of elements restoring every word for every
+       pattern, transparent March C- with its signatures read word by word
+       and against a signature folded from the start content, a bit changed
+       between the passes, stuck-at cells inside and outside the byte mask,
+       ECC left on, a garbage memory that reaches no compare and fails only
+       the check, every word index, and the content-lost bit set, kept and
+       cleared by each reset and the clear write
+     - 8 instances of default, 8 of max (including 64K x 144), 1 of lean
    * - unit-diag
      - the collector with models of the pop fan-out, the wrapper FIFOs and
        the record and count trees at their fixed latencies: records in order
@@ -814,6 +822,42 @@ Suites of the option units
        faults against the model and every register and port of the absent
        option as the specification's option table says
      - default variants
+   * - test-trans
+     - Transparent runs from random start content, each against the
+       specification's signature rule and the reference model. Transparent
+       March C- on three instances of read latencies 1 to 3 split into two
+       groups by ``TOGGLE_BUDGET``, and a loaded program with every background
+       pattern, a background loop, a repeat with a pause while the words are
+       inverted, and idle and ignored operations. Every word must be back at
+       its start value, both signatures of every lane equal to the expected
+       ones, and ``INST_FAIL``, ``STATUS.fail``, ``RA_STATUS.valid`` and
+       ``LOG_COUNT`` at 0. Transparent March C- on the 4,096-word instance
+       within (5 + 9 + 4G) x N + 128 cycles, and with three smaller instances
+       in its group within its own time plus 128.
+
+       Every program rule error, the built-in algorithms 0 to 3 and the
+       reserved ones, and the precedence of the step budget and of a stack
+       underflow, each with no write at any memory port and the content
+       unchanged. TR-1, TR-2 at budgets 7 and 5, TR-4 (address 5 of a 64-bit
+       instance reaching word 6), TR-5 (byte 0 out of ``BYTE_MASK``) and an
+       ECC instance with correctable errors at the start, which must hold the
+       corrected words afterwards. Every refused START over APB and the TAP
+       with its ``START_ERR`` and nothing else changed, and a START while
+       busy. Reads of ``START_ERR``, the signatures and ``TSTATE`` right after
+       ``i_rst_n``, ``i_por_n`` and TRST, each alone in the prediction pass,
+       the test pass or after a run, and the write-1-to-clear of ``TSTATE``
+       while busy.
+     - default
+   * - test-trans-max, -pnr, -option-no-repair, -option-no-diag,
+       -option-no-rom, -option-no-apb
+     - the fault-free runs of test-trans on the build's smallest instances,
+       and the refused STARTs as the build's options allow them
+     - max, pnr, default variants
+   * - test-trans-lean, -option-no-transparent
+     - ``MODE.transparent`` reads 0, the words from 0x200 to 0x3FF are
+       unmapped on both hosts, ``START_ERR`` stays 0, and a START with the
+       transparent bit runs algorithm 4 as a plain run
+     - lean, default variant
 
 Formal proofs
 =============
@@ -825,10 +869,11 @@ RTL unit and adds the ghost state its properties need. Yosys reads only
 immediate assertions and clocked properties of one expression, so each
 property is written in that form for the proof and again as concurrent SVA,
 and the bench checks both. The bench drives random bits for 200,000 cycles and
-fails unless each of the wrapper's four activity flags was seen at least 8
-times.
+fails unless each of the wrapper's activity flags (four, seven in the seq
+wrapper) was seen at least 8 times.
 
-Every proof is unbounded. We use PDR (``abc pdr``) where it finds the
+Every proof is unbounded except the replay task of the seq proof, which is
+bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the
 invariants itself, and k-induction (``smtbmc``) where the wrapper states them
 as assertions of their own. A proof passes only when sby reports PASS. A
 counterexample, an induction that does not close, an error and the 900 s
@@ -846,14 +891,15 @@ That proof now runs three seeds side by side.
      - unit and size
      - properties
      - engine, time
-   * - seq
+   * - seq, prove task
      - sequencer with fetch, loop stack, element engine and ROM of the
-       default build. Each read of the microcode store returns any word
-       (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group lengths 0 to 3,
-       loop counts up to 3, pauses up to 4 cycles, hammer and walk index up
-       to 1, ROM length up to 3
-     - * a group executes at most ``STEP_BUDGET`` instructions, and the
-         next one is refused with error 5
+       default build, normal and transparent runs of every program source
+       and of algorithms 0 to 4. Each read of the microcode store returns
+       any word (``formal/cmb_ram_sp_any.sv``). Budgets 0 to 7, group
+       lengths 0 to 3, loop counts up to 3, pauses up to 4 cycles, hammer
+       and walk index up to 1, ROM length up to 3
+     - * a group or test pass executes at most ``STEP_BUDGET``
+         instructions, and the next one is refused with error 5
        * an illegal word is never executed and ends the run with error 1
          unless the budget or the program counter range comes first
        * after an error no slot is issued and no instruction taken, and
@@ -864,8 +910,29 @@ That proof now runs three seeds side by side.
          whatever ABORT does
        * ``STEPS`` stays at all ones until the next START
        * the busy flag follows the state, and no done pulse comes while busy
+       * a group and a test pass start with the fetch at the entry point,
+         an empty loop stack, the LFSR at its seed, solid background, step
+         count 0 and s = 0
+       * a prediction pass issues compare reads only, so never a write
+       * an element of a test pass is never cut. Under an ABORT held in a
+         test pass an instruction is executed only while s = 1, a pause
+         ends at once, and where s = 0 and no element is left the close
+         slot follows and the run reports ``aborted``. Outside a test pass
+         an ABORT stops issue at once
+       * the check or close slot ends every test pass that issued a slot,
+         no slot follows it in the group, and a test pass that saw an ABORT
+         has no check slot
      - PDR with three SAT seeds side by side, the first proof ends the
-       task, about 20 s
+       task, 75 to 100 s on a loaded machine
+   * - seq, replay task
+     - the same wrapper with a store whose words 0 to 7 keep one free value
+       each for the whole proof, because within the budgets no program
+       executes a later word. No hold, ABORT or capture wait, elements of
+       one address
+     - * no error of any code is raised in a test pass, and every
+         instruction it executes keeps program rules 7 to 9 (the prove task
+         assumes this)
+     - BMC (``abc bmc3``) of depth 20 cycles from reset, about 20 s
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
        lengths 1 and 2, any array content (every word read is free, and an
@@ -978,6 +1045,14 @@ Abstractions and limits:
   are only ordered against the budget and illegal words. The slot streams
   behind both are checked by unit-seq. The bench runs random programs from
   the real store.
+* A transparent START in the seq proof never has retest or a ROM run,
+  because the register file refuses those. A test pass replays its
+  prediction pass only if the store keeps its words, which the any-word
+  store does not. The prove task therefore assumes that a test pass raises
+  no error and keeps the program rules, and the replay task checks this
+  only within 20 cycles of reset, in which a test pass reaches at most its
+  sixth instruction. Longer test passes are checked by the bench, whose
+  transparent runs mostly run transparent March C- or end with a rule error.
 * In the hold proof a wrapper is a fixed delay of WRAP_FLAG_LAT cycles from
   slot to fail flag, as the RTL pads every read latency to it, and any
   compare read may fail. Pops are free as long as the FIFO holds an entry,
