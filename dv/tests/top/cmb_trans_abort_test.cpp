@@ -162,7 +162,7 @@ class Bench {
   // Returns the cycle of acceptance, counted like o_busy after START.
   uint64_t apb_write_at(uint64_t cycle, uint32_t addr, uint32_t data, const std::string& label) {
     h_->apb().wait_idle();
-    const uint64_t end = cycle + R - kAcceptLat;
+    const uint64_t end = static_cast<uint64_t>(static_cast<int64_t>(cycle + R - kAcceptLat) - pin_lag_);
     if (h_->cycle() + lead_ < end) h_->clock(end - lead_ - h_->cycle());
     const size_t index = h_->apb().post(apb_transfer(true, addr, data));
     h_->apb().wait_idle();
@@ -476,7 +476,7 @@ void abort_sweep(const Setup& wanted, Master via, uint64_t seed) {
   if (ref.groups.size() != s.groups.size()) return;
 
   std::vector<AbortCase> cases;
-  const std::vector<int> offsets = via == Master::kApb ? std::vector<int>{-1, 1} : std::vector<int>{0};
+  const std::vector<int> offsets = via == Master::kApb ? std::vector<int>{-1, 0, 1} : std::vector<int>{0};
   for (size_t g = 0; g < s.groups.size(); ++g) {
     const GroupMap& map = ref.groups[g];
     for (int k = 0; k < 10; ++k) {
@@ -486,6 +486,7 @@ void abort_sweep(const Setup& wanted, Master via, uint64_t seed) {
       }
     }
     cases.push_back({(map.last[4] + map.first[5]) / 2, "between the passes of group " + std::to_string(g)});
+    cases.push_back({map.last[9] + 1, "after the last element of group " + std::to_string(g)});
     if (g + 1 < s.groups.size()) {
       cases.push_back({(map.last[9] + ref.groups[g + 1].first[0]) / 2, "between groups " + std::to_string(g) + " and " +
                                                                            std::to_string(g + 1)});
