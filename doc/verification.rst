@@ -251,7 +251,10 @@ Suites
        aborted run must end with ``done`` and ``aborted``, the memory back at
        its start contents, ``INST_FAIL`` at 0, the accesses cut where the
        specification says and ``done`` within 2 x (2 + G) x L + 64 cycles.
-       TR-3 holds an ABORT over the pause of a loaded loop.
+       An APB ABORT swept cycle by cycle across the end of a test pass, with
+       a stuck-at cell, must close the pass without a compare before its END
+       and with one after it. TR-3 holds an ABORT over the pause of a loaded
+       loop.
      - default
    * - test-trans-reset
      - core resets in the test pass (including its retention pause), in the

@@ -504,6 +504,64 @@ void abort_sweep(const Setup& wanted, Master via, uint64_t seed) {
   case_cycles = h.cycle();
 }
 
+// ABORT AROUND THE END OF A TEST PASS
+// A stuck-at cell in instance 3 makes its signatures differ. An ABORT accepted
+// before the last slot of the last element, or after it but before the pass's
+// END, closes the pass without a compare. Once END has executed the check slot
+// still goes out, so INST_FAIL[3] is set and the run ends aborted. From done on
+// the ABORT has no effect. Swept cycle by cycle, the outcomes must follow that
+// order. The cycle of the last slot itself may fall either way, because the
+// slot leaving in the accepted cycle is issued.
+void abort_end_sweep(uint64_t seed) {
+  Bench bench(seed);
+  Harness& h = bench.h();
+  const Setup s = make_setup(h, "one group {3, 6}", kPair, 0xFFFF);
+  const Reference ref = reference_run(bench, s);
+  if (ref.groups.size() != 1) return;
+  h.mem(kFirst).add_fault(saf(100, 2, true));
+  h.mem(kFirst).add_fault(saf(101, 2, false));
+
+  enum Outcome { kClosed, kCompared, kNoEffect, kOther };
+  const char* const names[] = {"aborted without compare", "aborted with compare", "no effect", "other"};
+  int order = kClosed;
+  bool compared_seen = false;
+  std::string trail;
+  const uint64_t last = ref.groups[0].last[9];
+  for (uint64_t target = last - 1; target <= ref.run_cycles + 2; ++target) {
+    arm(h, case_bound(4 * ref.run_cycles + 20000));
+    const std::vector<MemModel> start = bench.refill();
+    bench.configure(s, kTransMarch);
+    const std::string label = "ABORT at START + " + std::to_string(target);
+    const uint64_t accepted = bench.start(label);
+    const uint64_t at = bench.apb_write_at(accepted + target, kCtrl, kAbort, label) - accepted;
+    check(wait_run_end(h, 4000), "%s: no done", label.c_str());
+    h.clock(20);
+    const uint32_t status = read_ok(h, Master::kApb, kStatus);
+    const uint32_t inst_fail = read_ok(h, Master::kApb, kInstFail);
+    check_restored(h, start, {kSecond}, label);
+
+    Outcome outcome = kOther;
+    if ((status & kRunMask) == (kStDone | kStAborted) && inst_fail == 0) outcome = kClosed;
+    if ((status & kRunMask) == (kStDone | kStFail | kStAborted) && inst_fail == 1u << kFirst) outcome = kCompared;
+    if ((status & kRunMask) == (kStDone | kStFail) && inst_fail == 1u << kFirst) outcome = kNoEffect;
+    trail += " " + std::to_string(at) + ":" + std::to_string(static_cast<int>(outcome));
+    check(outcome != kOther, "%s, accepted at %llu: STATUS 0x%08x INST_FAIL 0x%x", label.c_str(),
+          static_cast<unsigned long long>(at), status, inst_fail);
+    check(at >= last || outcome == kClosed, "%s, accepted at %llu before the last slot at %llu: %s", label.c_str(),
+          static_cast<unsigned long long>(at), static_cast<unsigned long long>(last), names[outcome]);
+    check(at < ref.run_cycles + 2 || outcome == kNoEffect, "%s, accepted at %llu after done at %llu: %s",
+          label.c_str(), static_cast<unsigned long long>(at), static_cast<unsigned long long>(ref.run_cycles),
+          names[outcome]);
+    check(outcome == kOther || outcome >= order, "%s, accepted at %llu: %s after %s", label.c_str(),
+          static_cast<unsigned long long>(at), names[outcome], names[order]);
+    if (outcome != kOther) order = std::max<int>(order, outcome);
+    compared_seen = compared_seen || outcome == kCompared;
+  }
+  check(compared_seen, "no ABORT between END and done ended with a compare, outcomes by cycle:%s", trail.c_str());
+  note("outcomes by accepted cycle (0 closed, 1 compared, 2 no effect):%s", trail.c_str());
+  case_cycles = h.cycle();
+}
+
 Setup one_group() {
   Setup s;
   s.name = "one group {3, 6}";
@@ -773,6 +831,7 @@ int main(int argc, char** argv) {
         {"abort_one_group_tap", [] { abort_sweep(one_group(), Master::kTap, 302); }},
         {"abort_two_groups_apb", [] { abort_sweep(two_groups(), Master::kApb, 303); }},
         {"abort_two_groups_tap", [] { abort_sweep(two_groups(), Master::kTap, 304); }},
+        {"abort_test_pass_end", [] { abort_end_sweep(305); }},
         {"tr3_pause_abort_apb", [] { tr3(Master::kApb, false, 311); }},
         {"tr3_pause_abort_tap", [] { tr3(Master::kTap, false, 312); }},
         {"tr3_second_abort", [] { tr3(Master::kApb, true, 313); }}}},
