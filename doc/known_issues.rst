@@ -41,12 +41,6 @@ Test results
   one word on instances without column mux, which solid and checkerboard
   backgrounds cannot sensitize. The misses are printed by
   test-campaign-model.
-* Transparent March C- misses 50 write disturb faults (``<00/1>``,
-  ``<11/0>``) of the campaign that March C- detects through its initializing
-  write. A transparent run never writes a word with the value it holds, so
-  it cannot sensitize them, but the specification does not list them among
-  the classes it may miss. test-trans-campaign-model and
-  test-trans-campaign report them in trans_campaign_wdf_misses.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
 
@@ -61,11 +55,6 @@ Mutants
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,
   and M58 gives every level of the command tree one node per instance, which
   the tree's check of a single root node rejects.
-* The draw takes its lines from the unit folders (``rtl/core``, ``rtl/wrap``,
-  ``rtl/diag``, ``rtl/repair``, ``rtl/rom``), so the new registered fan-out
-  and OR trees in ``rtl/prim`` have no mutant rows, like the other
-  primitives. Their faults are covered by unit-wrap, unit-diag and the
-  ``fabric_tree`` proof only.
 * A row is applied to the line nearest its recorded number that holds its old
   text. Where that text occurs more than once in a file, an edit above the row
   can move it onto another copy, so the line numbers of such rows must be

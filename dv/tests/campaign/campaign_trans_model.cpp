@@ -24,7 +24,7 @@ int main(int argc, char** argv) {
   int march = 0;
   int transparent = 0;
   int misses = 0;
-  int wdf_misses = 0;  // the run writes no word with its own value, and no listed class covers them
+  int wdf_misses = 0;  // write disturb misses outside the listed classes
   int restored_errors = 0;
   int disagreements = 0;
   for (uint32_t r = 0; r < runs; ++r) {

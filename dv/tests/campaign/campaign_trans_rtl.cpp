@@ -231,7 +231,7 @@ int main(int argc, char** argv) {
   int march = 0;
   int detected = 0;
   int misses = 0;
-  int wdf_misses = 0;  // the run writes no word with its own value, and no listed class covers them
+  int wdf_misses = 0;  // write disturb misses outside the listed classes
   int failed = 0;
   uint64_t cycles = 0;
   for (size_t j = 0; j < fds.size(); ++j) {

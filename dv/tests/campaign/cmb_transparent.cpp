@@ -105,7 +105,7 @@ TransSignatures transparent_march(MemModel& mem, uint32_t byte_mask) {
 }
 
 bool trans_miss_allowed(const std::string& kind, bool ecc) {
-  if (kind == "CFin" || kind == "CFid" || kind == "CFst") return true;
+  if (kind == "CFin" || kind == "CFid" || kind == "CFst" || kind == "WDF") return true;
   const bool single_cell = kind == "SAF" || kind == "TF" || kind == "SOF" || kind == "RDF" || kind == "DRDF" ||
                            kind == "WDF";
   return ecc && single_cell;

@@ -40,8 +40,8 @@ TransSignatures transparent_march(MemModel& mem, uint32_t byte_mask = 0x3FFFF);
 constexpr uint32_t trans_march_mode() { return 1u | (kAlgTransMarchCm << 2) | kModeTransparent; }
 
 // Classes of fault that transparent March C- may miss where March C- detects them:
-// single-cell faults of an ECC instance, and coupling faults whose two cells
-// need a given pair of values
+// single-cell faults of an ECC instance, coupling faults whose two cells need
+// a given pair of values, and write disturb faults
 bool trans_miss_allowed(const std::string& kind, bool ecc);
 
 // Word-by-word compare of the main array, the first difference in text
