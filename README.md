@@ -1,9 +1,8 @@
 # Coesfeld-MBIST
 
-Release 1.0, the version field of the ID register (0x434D4210). The release hardening
-(registered return trees from the wrappers, pipelined register access, registered signals
-between units and TRST acting without TCK) is in the RTL, passes the tests below, and every
-unit of the layout build is laid out from these sources.
+Release 1.0, the version field of the ID register (0x434D4210), with transparent runs added
+since: March on live memories that leaves every word as it found it, checked by signatures.
+The layout table below names the sources of each unit's layout.
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
@@ -88,7 +87,18 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
   The load streams each fuse segment into the chain in one rotation, and PROGRAM takes its
   records from the chain as it rotates.
 - ROM test: parallel address sweeps of every selected ROM into 32-bit MISRs.
-- Repair, diagnostics, ROM test and APB can each be left out by a top-level parameter.
+- Transparent runs (`MODE.transparent`): each group runs a prediction pass of compare reads
+  only and then the whole program as a test pass, with data relative to the content each word
+  held at the start. Each wrapper keeps a content register and one 32-bit MISR per 32-bit lane
+  for each pass, ANDed with the byte compare mask, and compares them at the end of the test
+  pass. The sequencer checks the program rules (every element begins with a read, every read
+  matches the tracked memory state, the state is restored at every loop boundary and END)
+  before any write, inserts G idle slots between a read and the write after it at the same
+  address, holds an ABORT in the test pass until the memory is restored, and the built-in
+  transparent March C- is selectable like the other algorithms. A core reset in a test pass
+  sets a sticky content-lost bit per instance.
+- Repair, diagnostics, ROM test, APB and transparent runs can each be left out by a top-level
+  parameter.
 
 ## Builds
 
@@ -104,8 +114,8 @@ Each build's list names the common package and its own configuration package, th
 relative to `rtl/`.
 
 The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
-`HAS_ROM` and `HAS_APB` set to 0 by parameter override (variants `no-repair`, `no-diag`,
-`no-rom`, `no-apb`).
+`HAS_ROM`, `HAS_APB` and `HAS_TRANSPARENT` set to 0 by parameter override (variants
+`no-repair`, `no-diag`, `no-rom`, `no-apb`, `no-transparent`).
 
 ## Build and test
 
