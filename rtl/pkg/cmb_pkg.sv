@@ -426,6 +426,13 @@ package cmb_pkg;
     return (value <= 1) ? 1 : $clog2(value);
   endfunction
 
+  // Ones in the bits below an instance or ROM width
+  function automatic logic [DATA_W_MAX-1:0] data_width_mask(input int unsigned width);
+    logic [DATA_W_MAX-1:0] mask;
+    for (int unsigned b = 0; b < DATA_W_MAX; b++) mask[b] = (b < width);
+    return mask;
+  endfunction
+
   function automatic logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] bit_map_identity();
     logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] map;
     for (int unsigned b = 0; b < DATA_W_MAX; b++) map[b] = BIT_IDX_W'(b);

@@ -43,14 +43,7 @@ module cmb_rom_wrap
   localparam logic [AW-1:0] ADDR_LAST = AW'(DEPTH - 1);
   localparam logic [SIG_W-1:0] SIG_SEED = '1;
 
-  function automatic logic [DATA_W_MAX-1:0] width_mask();
-    logic [DATA_W_MAX-1:0] mask;
-    mask = '0;
-    for (int unsigned b = 0; b < WIDTH; b++) mask[b] = 1'b1;
-    return mask;
-  endfunction
-
-  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = width_mask();
+  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = data_width_mask(WIDTH);
 
   function automatic logic [SIG_W-1:0] fold(input logic [DATA_W_MAX-1:0] data);
     logic [FOLD_W-1:0] padded;

@@ -39,16 +39,9 @@ module cmb_wrap_bg
     return parity;
   endfunction
 
-  function automatic logic [DATA_W_MAX-1:0] width_mask();
-    logic [DATA_W_MAX-1:0] mask;
-    mask = '0;
-    for (int unsigned b = 0; b < WIDTH; b++) mask[b] = 1'b1;
-    return mask;
-  endfunction
-
   localparam logic [DATA_W_MAX-1:0] BIT_PAR = bit_parity();
   localparam logic [MAX_COLMUX-1:0] COL_PAR = col_parity();
-  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = width_mask();
+  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = data_width_mask(WIDTH);
 
   // ADDRESS TERMS
   logic row_parity;

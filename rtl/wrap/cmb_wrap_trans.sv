@@ -40,14 +40,7 @@ module cmb_wrap_trans
   localparam int unsigned WIDTH = int'(CFG.width);
   localparam int unsigned READ_LAT = int'(CFG.read_lat);
 
-  function automatic logic [DATA_W_MAX-1:0] width_mask();
-    logic [DATA_W_MAX-1:0] mask;
-    mask = '0;
-    for (int unsigned b = 0; b < WIDTH; b++) mask[b] = 1'b1;
-    return mask;
-  endfunction
-
-  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = width_mask();
+  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = data_width_mask(WIDTH);
 
   function automatic logic [TSIG_W-1:0] misr_step(input logic [TSIG_W-1:0] sig,
                                                   input logic [TSIG_W-1:0] data);

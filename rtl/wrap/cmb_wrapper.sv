@@ -80,13 +80,6 @@ module cmb_wrapper
   // all results leave WRAP_FLAG_LAT cycles after the slot arrives.
   localparam int unsigned RCV_STAGES = 1 + MAX_READ_LAT - READ_LAT;
 
-  function automatic logic [DATA_W_MAX-1:0] width_mask();
-    logic [DATA_W_MAX-1:0] mask;
-    mask = '0;
-    for (int unsigned b = 0; b < WIDTH; b++) mask[b] = 1'b1;
-    return mask;
-  endfunction
-
   function automatic logic [ADDR_W_MAX-1:0] addr_mask();
     logic [ADDR_W_MAX-1:0] mask;
     mask = '0;
@@ -94,7 +87,7 @@ module cmb_wrapper
     return mask;
   endfunction
 
-  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = width_mask();
+  localparam logic [DATA_W_MAX-1:0] WIDTH_MASK = data_width_mask(WIDTH);
   localparam logic [ADDR_W_MAX-1:0] ADDR_MASK = addr_mask();
 
   function automatic logic [DATA_W_MAX-1:0] byte_bits(input logic [NUM_BYTES-1:0] mask);
