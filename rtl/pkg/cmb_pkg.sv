@@ -370,7 +370,7 @@ package cmb_pkg;
     logic         stop_en;      // 11
     logic [5:0]   reserved2;    // 10:5
     builtin_alg_e alg;          // 4:2
-    prog_src_e    src;        // 1:0
+    prog_src_e    src;          // 1:0
   } mode_reg_t;
 
   // STATUS fields
@@ -545,7 +545,7 @@ package cmb_pkg;
     logic [WRAP_WORD_IDX_W-1:0] word;
   } cnt_req_t;
 
-  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt, any word
+  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt
     return 2 * fabric_levels(num_inst) + 1;
   endfunction
 
