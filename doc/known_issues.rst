@@ -43,9 +43,42 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
+* test-trans-abort knows the cycle in which a TAP ABORT is accepted only to a
+  window of about nine cycles, calibrated from a TAP START, so the TAP cases
+  check the point where issue stops within that window and measure the
+  held-ABORT bound from its earliest cycle. The APB cases are exact.
+* The ABORT sweeps of test-trans-abort run on memories without faults except
+  the sweep across the end of a test pass, and the core resets of
+  test-trans-reset fall in mid-element. The start and end of the
+  content-lost mark are not swept cycle by cycle at the top (unit-wrap
+  checks them against its own reference).
+* The reference model counts slots, not cycles. Idle slots between elements
+  and the pipeline latency are not modelled, so an ABORT timed in cycles is
+  mapped to a slot with a margin, and the cycle budget is checked against the
+  specification's bound only.
+* On the layout top the start content of test-trans-pnr is written and read
+  back through the functional ports, because its macros are not harness
+  memory models, so memory accesses are not counted there.
+* The wrapper bench checks the test-pass write against the read before it
+  at a turnaround of exactly G slots only.
+
+Formal
+======
+
+* The rule that no error arises in a test pass is proved only within 20
+  cycles of reset (the replay task of the seq proof, in which a test pass
+  reaches at most its sixth instruction). The unbounded prove task assumes
+  it, because its microcode store returns any word on every read. Longer
+  test passes are checked by the sequencer's bench and assertions.
 
 Mutants
 =======
+
+* Mutant M67 (the test-pass write flag of the wrapper held out of reset) is
+  killed only by the assertion ``a_write_after_its_read`` in the first cycle
+  after reset, not by a data check.
+* ``mutant-wrap`` with a named case still builds and runs the lean build's
+  instance as well, about half of each wrapper row's cost.
 
 * The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2 and 6
   of the default build, one per read latency. The other instances differ in
@@ -62,6 +95,14 @@ Mutants
 
 Limits of the specification
 ===========================
+
+* A transparent run on an ECC instance keeps the ECC bypass off, so a fault
+  that flips a single bit of a word is corrected by the memory and not seen.
+  Transparent March C- also misses coupling faults whose two cells need a
+  pair of values that the start content does not give, and write disturb
+  faults. On the campaign's 5,000 faults it detects 3,767 (75.34 %) against
+  3,990 (79.80 %) for March C- alone, every miss in a class that the
+  specification lists (test-trans-campaign-model).
 
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without decoding it (only the
