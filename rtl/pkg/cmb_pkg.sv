@@ -370,7 +370,7 @@ package cmb_pkg;
     logic         stop_en;      // 11
     logic [5:0]   reserved2;    // 10:5
     builtin_alg_e alg;          // 4:2
-    prog_src_e    src;        // 1:0
+    prog_src_e    src;          // 1:0
   } mode_reg_t;
 
   // STATUS fields
@@ -424,6 +424,13 @@ package cmb_pkg;
   // CONSTANT HELPERS
   function automatic int unsigned clog2_min1(input int unsigned value);
     return (value <= 1) ? 1 : $clog2(value);
+  endfunction
+
+  // Ones in the bits below an instance or ROM width
+  function automatic logic [DATA_W_MAX-1:0] data_width_mask(input int unsigned width);
+    logic [DATA_W_MAX-1:0] mask;
+    for (int unsigned b = 0; b < DATA_W_MAX; b++) mask[b] = (b < width);
+    return mask;
   endfunction
 
   function automatic logic [DATA_W_MAX-1:0][BIT_IDX_W-1:0] bit_map_identity();
@@ -538,7 +545,7 @@ package cmb_pkg;
     logic [WRAP_WORD_IDX_W-1:0] word;
   } cnt_req_t;
 
-  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt, any word
+  function automatic int unsigned count_lat(input int unsigned num_inst);  // o_cnt_req to i_cnt
     return 2 * fabric_levels(num_inst) + 1;
   endfunction
 
