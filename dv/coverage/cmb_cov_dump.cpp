@@ -21,3 +21,8 @@ void cmb_cov_write() {
                            std::to_string(written++) + ".dat";
   scope->contextp()->coveragep()->write(name);
 }
+
+void cmb_cov_zero() {
+  const auto* scope = static_cast<const VerilatedScope*>(svGetScope());
+  if (scope) scope->contextp()->coveragep()->zero();
+}
