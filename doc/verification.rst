@@ -413,6 +413,23 @@ The C++ harness does not run the netlist.
 Cover points
 ============
 
+``make coverage`` merges the counts of the default model from test-top,
+test-top-model, test-diag, test-diag-garbage, test-repair-chain,
+test-repair-retest, test-repair-reset, test-fuse-load, test-fuse-program,
+test-fuse-cut, test-rom, test-chain-serial, test-chain-fuse,
+test-chain-reset, test-retest-abort, test-trans, test-trans-abort and
+test-trans-reset, and of the layout top from test-pnr. Line and branch counts
+start when the first reset of a model ends, and a cover point counts only
+after the first reset of its clock domain, because the flops start from
+random values. Earlier runs counted the cycles before that reset, and those
+alone had hit ``c_fuse_pulse_cut`` and four TAP states.
+
+On the current sources the run measures 97.7 % of the line points (775 of
+793) and 96.3 % of the branch points (907 of 942). The transparent run logic
+of the sequencer, element engine, fetch, wrapper, compare and content
+register is fully covered. 34 of the 35 cover points below are hit, and
+``c_fuse_pulse_cut`` is missed (see the known issues).
+
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):
 
