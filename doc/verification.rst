@@ -887,8 +887,9 @@ Suites of the option units
        reserved ones, and the precedence of the step budget and of a stack
        underflow, each with no write at any memory port and the content
        unchanged. TR-1, TR-2 at budgets 7 and 5, TR-4 (address 5 of a 64-bit
-       instance reaching word 6), TR-5 (byte 0 out of ``BYTE_MASK``) and an
-       ECC instance with correctable errors at the start, which must hold the
+       instance reaching word 6), TR-5 (byte 0 out of ``BYTE_MASK``), a
+       stuck-at cell in the top lane of the 144-bit instance, where only
+       that lane's signatures may differ, and an ECC instance with correctable errors at the start, which must hold the
        corrected words afterwards. Every refused START over APB and the TAP
        with its ``START_ERR`` and nothing else changed, and a START while
        busy. Reads of ``START_ERR``, the signatures and ``TSTATE`` right after
