@@ -1354,7 +1354,7 @@ void test_resets() {
         && !(results[first + 3].rdata & kStFuseBusy), "first STATUS read after i_rst_n 0x%08x",
         results[first + 3].rdata);
   check(results[first + 4].slverr, "UPDATE accepted right after i_rst_n");
-  check(results[first + 5].slverr && results[first + 5].rdata == 0, "read of the former REPAIR_WORD range not "
+  check(results[first + 5].slverr && results[first + 5].rdata == 0, "read of an unmapped repair block word not "
         "refused");
   check(results[first + 6].done && !results[first + 6].slverr, "CAPTURE right after i_rst_n refused");
   bench.wait_chain_idle();

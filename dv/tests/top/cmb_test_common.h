@@ -79,7 +79,9 @@ constexpr uint32_t kMisrPoly = 0x0E1;
 constexpr uint32_t kRomSel = 0x0E2;
 constexpr uint32_t kRomSig = 0x0E8;
 constexpr uint32_t kRomExp = 0x0EC;
-constexpr uint32_t kRepairWord = 0x200;  // unmapped, repair words are read through the chain
+// Unmapped words of the repair and ROM blocks (0x077 to 0x0FA in the reads of
+// the repair tests), because repair words are read through the chain
+constexpr uint32_t kRepairWord = 0x077;
 
 constexpr uint32_t kIdValue = 0x434D4210;
 constexpr uint32_t kIdcode = 0x0C3B5001;
