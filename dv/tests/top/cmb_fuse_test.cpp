@@ -1796,6 +1796,49 @@ void test_program_cut(bool power) {
       total, interrupted, partial_header, partial_commit_word, commit_cut, complete);
 }
 
+// A core reset in the middle of a program pulse: the pulse drops in the cycle
+// the reset arrives, the bit is not blown, and the port stays at 0 in reset.
+void test_program_cut_in_pulse() {
+  Bench bench(27, 4000000);
+  Harness& h = *bench.h;
+  const Fault fault{6, 1, 5, 3, 9};
+  add_fault(h, fault);
+  uint64_t rng = 0xC08;
+  TestImage base;
+  base.segments = {{{1, random_repair(h.shape(1), rng)}}};
+  base.image.append(base.segments[0]);
+  bench.timing(2, 40, 0x0000);
+  bench.load_and_check(base.image.raw, "base image");
+  analyze_and_check(bench, {fault}, 1u << 6, "before the cut");
+  bench.fuse().pulses = 0;
+  bench.fuse().cut_pulses = 0;
+  const fuse::Array before = bench.fuse().array;
+  check(!bench.refused(kFuseCmd, kCmdProgram), "PROGRAM refused");
+
+  // Into the middle of the first pulse
+  bool high = h.run_until([&] { return h.dut().o_fuse_pgm != 0; }, 200000);
+  check(high, "no program pulse");
+  if (!high) return;
+  h.clock(20);
+  check(h.dut().o_fuse_pgm != 0, "program pulse shorter than FUSE_PULSE");
+  h.set_rst_n(false);
+  h.clock(1);
+  check(h.dut().o_fuse_pgm == 0, "program pulse still high in the cycle the core reset arrived");
+  bool quiet = true;
+  for (int c = 0; c < 6; ++c) {
+    h.clock(1);
+    quiet &= h.dut().o_fuse_pgm == 0 && h.dut().o_fuse_sense == 0;
+  }
+  check(quiet, "fuse port active in core reset");
+  h.set_rst_n(true);
+  h.clock(4);
+  check(bench.fuse().cut_pulses == 1 && bench.fuse().pulses == 0,
+        "cut pulse not seen as cut: %llu cut, %llu full",
+        static_cast<unsigned long long>(bench.fuse().cut_pulses),
+        static_cast<unsigned long long>(bench.fuse().pulses));
+  check(bench.fuse().array == before, "a cut pulse blew a bit");
+}
+
 // DR-9: after a cut at any pulse the block appends again
 void test_program_cut_recoverable() {
   for (const bool power : {true, false}) {
@@ -1843,6 +1886,7 @@ int main(int argc, char** argv) {
   const std::vector<Case> cut_tests = {
       {"program_cut_power", [] { test_program_cut(true); }},
       {"program_cut_core_reset", [] { test_program_cut(false); }},
+      {"program_cut_in_pulse", test_program_cut_in_pulse},
       {"program_cut_recoverable", test_program_cut_recoverable},
   };
   const std::vector<CaseGroup> groups = {
