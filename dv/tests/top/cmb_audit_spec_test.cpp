@@ -1045,7 +1045,7 @@ struct Field {
 void test_register_fields() {
   auto h = make_harness(709, case_bound(0));
   const Field fields[] = {
-      {kMode, 0x0001F80F, "MODE"},          {kInstSel, 0xFF, "INST_SEL"},
+      {kMode, 0x0003F81F, "MODE"},          {kInstSel, 0xFF, "INST_SEL"},
       {kToggleBudget, 0xFFFF, "TOGGLE_BUDGET"}, {kStepBudget, 0xFFFFFFFF, "STEP_BUDGET"},
       {kUcodeAddr, 0x3F, "UCODE_ADDR"},     {kUcodeLo, 0xFFFFFFFF, "UCODE_LO"},
       {kIrqEn, 0xF, "IRQ_EN"},              {kByteMask, 0x3FFFF, "BYTE_MASK"},
