@@ -573,7 +573,8 @@ mutant-fabric:
 	@$(call UNIT_MAKE,ctrl) ONLY="tb_ctrl_fabric_default tb_ctrl_fabric_max"
 mutant-wrap:
 	@$(call UNIT_MAKE,wrap) $(if $(CASES),DEFAULT_IDX="$(patsubst default_%,%,$(filter default_%,$(CASES)))" \
-	  MAX_IDX="$(patsubst max_%,%,$(filter max_%,$(CASES)))",DEFAULT_IDX="0 4 5 6" MAX_IDX="10")
+	  MAX_IDX="$(patsubst max_%,%,$(filter max_%,$(CASES)))" \
+	  LEAN_IDX="$(patsubst lean_%,%,$(filter lean_%,$(CASES)))",DEFAULT_IDX="0 4 5 6" MAX_IDX="10")
 mutant-ra:
 	@$(call UNIT_MAKE,ra) $(if $(filter directed,$(CASES)),LOGS="warnings ra" MAPS=0)
 mutant-repair:

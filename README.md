@@ -205,6 +205,11 @@ names the target that measured each figure.
 | March C- on the 64K x 144 instance of the max build with four small ones | none stated (10N + 64 would be 655,424) | 655,380 | `make test` (test-max-big) |
 | March C- on the other 31 instances of the max build in one group (deepest 12,800 words) | none stated (10N + 64 would be 128,064) | 128,020 | `make test` (test-max-all) |
 | March C- on the eight fakeram models of the layout top (deepest 2,048 words) | at most 10N + 64 = 20,544 | 20,499 | `make test` (test-pnr) |
+| transparent March C- on instance 0 alone (4,096 words, G = 4), RUN_CYCLES | at most (5 + 9 + 4G) x N + 128 = 123,008 | 122,902 | `make test` (test-trans) |
+| transparent March C- on instances 0, 2, 3 and 6 in one group (4,096, 1,024, 512 and 256 words, read latencies 1, 3, 1, 2) | deepest alone + 128 = 123,030 | 122,902 | `make test` (test-trans) |
+| transparent March C- from random contents on the campaign's 5,000 faults, against March C- | every fault March C- detects is detected, except the classes the specification lists | 3,767 detected (75.34 %) against 3,990 (79.80 %) for March C-, every miss in a listed class and printed | `make test` (test-trans-campaign-model) |
+| RTL against the model and an access-by-access prediction on the same 5,000 faults (signatures of every lane, final contents, STEPS, cycle budget) | every run agrees | 157 of 157 runs agree | `make test` (test-trans-campaign) |
+| fault-free transparent runs from random contents on every build and variant with the option, and a loaded program with every background, a loop, a repeat and a pause | every word back at its start value, signatures equal | every word restored and signatures equal on the default, max and pnr builds and the four option variants | `make test` (test-trans, test-trans-max, test-trans-pnr, test-trans-option-*) |
 | built-in set on 5,000 single- and two-cell static faults | at least 99 % | 99.84 % (4,992 detected, the 8 misses printed) | `make test` (test-campaign-model) |
 | RTL against the reference model on the same 5,000 faults in 157 runs, plus 8 microcode runs | every run agrees | 165 of 165 agree | `make test` (test-campaign) |
 | replay equivalence, with stop-and-resume records against the model's fail list and a straight run that logs 16 and counts the rest | every map agrees | 250 of 250 maps (200 default, 50 max) | `make test` (test-diag-replay-a, test-diag-replay-b, test-diag-max) |
