@@ -84,8 +84,6 @@ Mutants
 * Mutant M67 (the test-pass write flag of the wrapper held out of reset) is
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
-* ``mutant-wrap`` with a named case still builds and runs the lean build's
-  instance as well, about half of each wrapper row's cost.
 
 * The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2 and 6
   of the default build, one per read latency. The other instances differ in
