@@ -2898,10 +2898,10 @@ backgrounds and LFSR words. The memory state s is 0 when a pass starts.
   at the next address, in every wrapper of the group alike.
 * **Check.** After the test pass each member wrapper compares its two
   signatures, lane by lane. Every test pass that ends at its END is followed
-  by the check slot, also one that issued no slot. A difference in any lane sets the instance's
-  ``INST_FAIL`` bit and counts one in ``FAIL_COUNT``, and ``STATUS.fail``
-  is set at the end of the run as usual. Reads never set ``INST_FAIL``
-  directly in a transparent run.
+  by the check slot, also one that issued no slot. A difference in any lane
+  sets the instance's ``INST_FAIL`` bit and counts one in ``FAIL_COUNT``,
+  and ``STATUS.fail`` is set at the end of the run as usual. Reads never set
+  ``INST_FAIL`` directly in a transparent run.
 
 A transparent run logs no fail record, counts nothing in the log counters,
 raises no hold and gives the redundancy analysis no input. ``RA_STATUS.valid``
@@ -2963,9 +2963,9 @@ cancels an error that inverts a whole 64-bit or 128-bit word.
 
 A transparent run carries one clear slot, its first slot. Its test passes
 and later groups carry none. Every signature is set to 0xFFFFFFFF by a core
-reset and by the clear slot of every run (memory runs of any mode, error 6 included, every instance,
-member or not), so a run that is not transparent leaves the seed. Lanes past the instance width
-read 0.
+reset and by the clear slot of every run (memory runs of any mode, error 6
+included, every instance, member or not), so a run that is not transparent
+leaves the seed. Lanes past the instance width read 0.
 
 Program rules
 -------------
@@ -2992,9 +2992,9 @@ nothing has been written and the memory is unchanged.
      - s is 0 at every BG_BEGIN, BG_END, REP_BEGIN, REP_END and END.
 
 PAUSE is allowed with either value of s. The instruction that breaks a rule
-is not executed and is not counted in ``STEPS``. The rule errors come after the
-causes listed in `Errors`_ (step budget first, stack underflow last), and an
-ELEMENT that breaks rule 7 reports 7. Since the test pass replays exactly the
+is not executed and is not counted in ``STEPS``. The rule errors come after
+the causes listed in `Errors`_ (step budget first, stack underflow last), and
+an ELEMENT that breaks rule 7 reports 7. Since the test pass replays exactly the
 instruction stream that the prediction pass finished, with its own step
 count from 0, no error of any code can arise in a test pass.
 
@@ -3078,11 +3078,12 @@ written. Each instance therefore has a content-lost bit (``TSTATE[i]`` bit 0).
 The instances of a group are marked from the cycle in which the first slot
 of the group's test pass reaches them (t + ``FABRIC_LAT``) until the check or
 close slot of that pass has passed the wrapper's stimulus stage
-(t + ``FABRIC_LAT`` + 6 - ``read_lat``), after the pass's last write. A core reset (``i_rst_n`` low) while an
-instance is marked sets its content-lost bit. The bit is kept through
-``i_rst_n``, cleared by ``i_por_n`` (also when ``i_por_n`` falls during a test
-pass) and cleared by writing 1 to ``TSTATE[i]`` bit 0. A core reset in the prediction pass, or outside a transparent run,
-leaves it unchanged.
+(t + ``FABRIC_LAT`` + 6 - ``read_lat``), after the pass's last write. A core
+reset (``i_rst_n`` low) while an instance is marked sets its content-lost
+bit. The bit is kept through ``i_rst_n``, cleared by ``i_por_n`` (also when
+``i_por_n`` falls during a test pass) and cleared by writing 1 to
+``TSTATE[i]`` bit 0. A core reset in the prediction pass, or outside a
+transparent run, leaves it unchanged.
 
 A system that finds the bit set must treat the content of that memory as
 lost: it reinitializes the memory or restores it from another copy before
@@ -3147,8 +3148,8 @@ takes effect in that cycle. Words of instances at or above ``NUM_INST`` and
 the unused words of a block read 0. A write to a ``SIG_PRED`` or ``SIG_TEST``
 word is refused at every instance, as a write to a read-only register. A
 write to any other word of the block is accepted, and past ``NUM_INST`` or on
-an unused word it changes nothing. Without
-``HAS_TRANSPARENT`` the range 0x200 to 0x3FF is unmapped.
+an unused word it changes nothing. Without ``HAS_TRANSPARENT`` the range
+0x200 to 0x3FF is unmapped.
 
 .. list-table::
    :header-rows: 1
