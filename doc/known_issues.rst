@@ -68,6 +68,15 @@ Test results
   memory models, so memory accesses are not counted there.
 * The wrapper bench checks the test-pass write against the read before it
   at a turnaround of exactly G slots only.
+* The memory model keeps the check bits of an ECC instance per port
+  address, so a repair applied after start content was loaded keeps the old
+  check bits of the replaced word. No transparent test applies a repair
+  between loading content and the run.
+* The sequencer's unit bench runs the default and max builds only. The
+  option-off sequencer is covered by lint, elaboration, the no-transparent
+  variant at the top and an assertion that no transparent run starts.
+* ``scripts/coverage.sh`` merges the counts of a suite that failed and still
+  reports its line and branch figures.
 
 Formal
 ======
