@@ -6,7 +6,7 @@ module cmb_collector_fv
 ) (
     input  logic              i_clk,
     input  logic [STIM_W-1:0] i_stim,
-    output logic [       3:0] o_events
+    output logic [       4:0] o_events
 );
 
   localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
@@ -40,6 +40,7 @@ module cmb_collector_fv
   logic                stop_en_in;
   logic [         3:0] stop_n_in;
   logic                read_pick;
+  logic                trans_in;
 
   assign rst_n       = |i_stim[7:0];
   assign start_pick  = i_stim[8];
@@ -51,6 +52,7 @@ module cmb_collector_fv
   assign stop_en_in  = i_stim[32];
   assign stop_n_in   = i_stim[36:33];
   assign read_pick   = i_stim[37];
+  assign trans_in    = i_stim[38] & i_stim[39];
 
   // RUN, HOLD AND SLOT PIPELINE
   // The collector's hold enters the fabric's root hold register, and the
@@ -58,6 +60,8 @@ module cmb_collector_fv
   // high. A slot returns its fail vector ARRIVE_LAT cycles after it leaves the
   // root. START waits until the run ended and fail capture is idle, and RESUME
   // reaches the collector one cycle after a decision that saw STATUS.stopped.
+  // The register file refuses a transparent START in stop mode. The fail
+  // vectors of a transparent run stay free, although no wrapper sends one.
   logic                       running_r;
   logic                       root_hold_r;
   logic                       hold_gate_r;
@@ -102,10 +106,11 @@ module cmb_collector_fv
   end
 
   always_comb begin
-    mode         = '0;
-    mode.stop_en = stop_en_in;
-    mode.stop_n  = stop_n_in;
-    root_slot    = SLOT_IDLE;
+    mode             = '0;
+    mode.stop_en     = stop_en_in && !trans_in;
+    mode.stop_n      = stop_n_in;
+    mode.transparent = trans_in;
+    root_slot        = SLOT_IDLE;
     if (issue) begin
       root_slot.kind   = OP_READ;
       root_slot.tag.pc = slot_no_r;
@@ -195,11 +200,13 @@ module cmb_collector_fv
   // GHOST
   // Entries in each wrapper FIFO as the arriving fail bits and the pops leave
   // them, the stop mode of the pass, the root slot numbers in flight, and both
-  // log counters of the cycle before.
+  // log counters of the cycle before. A wrapper FIFO takes no fail in a
+  // transparent pass.
   logic [NUM_INST-1:0][PENDING_W-1:0] pending_r;
   logic [NUM_INST-1:0] pop_empty;
   logic [NUM_INST-1:0] pending_any;
   logic stop_en_r;
+  logic trans_r;  // the pass is transparent
   logic [LOG_CNT_W-1:0] stop_limit_r;
   logic [SLOT_NO_W-1:0] slot_tag_r[ARRIVE_LAT];
   logic [WARM_W-1:0] warm_r;  // cycles since the proof began, saturating
@@ -228,6 +235,7 @@ module cmb_collector_fv
     if (!rst_n) begin
       pending_r    <= '0;
       stop_en_r    <= 1'b0;
+      trans_r      <= 1'b0;
       stop_limit_r <= '0;
       stalled_r    <= 1'b0;
       count_read_r <= 1'b0;
@@ -235,10 +243,12 @@ module cmb_collector_fv
       stop_limit_seen_r <= '0;
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
-        pending_r[i] <= pending_r[i] + PENDING_W'(fail_vec[i]) - PENDING_W'(wrap_pop[i]);
+        pending_r[i] <= pending_r[i] + PENDING_W'(fail_vec[i] && !trans_r)
+                      - PENDING_W'(wrap_pop[i]);
       end
       if (pass_start) begin
         stop_en_r    <= mode.stop_en;
+        trans_r      <= mode.transparent;
         stop_limit_r <= LOG_CNT_W'(mode.stop_n) + 1'b1;
       end
       stalled_r    <= stalled;
@@ -380,8 +390,16 @@ module cmb_collector_fv
     if (32'(u_collector.stop_wait_r) >= 2 && !hold_gate_r) slots_drained = 1'b0;
   end
 
+  // A transparent pass takes, counts and holds nothing
+  logic untouched;
+
+  assign untouched = (pop == '0) && (pop_send == '0) && !hold && !stopped && (vec_count == '0)
+                  && (taken == '0) && (requested == '0) && (written == '0) && (overflow == '0)
+                  && (total == '0) && !u_collector.stop_en_r;
+
   // Activity seen by the bench
   assign o_events = {
+    trans_r && (fail_vec != '0),
     stopped, count_read && (32'(log_count) == LOG_RECORDS), hold && rst_n, pop_send != '0
   };
 
@@ -465,6 +483,12 @@ module cmb_collector_fv
   a_stop_mode_latched_f :
   assert property (@(posedge i_clk) !rst_n || ((stop_en_r == u_collector.stop_en_r)
     && (stop_limit_r == u_collector.stop_at_r) && (!stop_en_r || (requested <= stop_limit_r))));
+
+  a_transparent_latched_f :
+  assert property (@(posedge i_clk) !rst_n || (trans_r == u_collector.transparent_r));
+
+  a_transparent_takes_nothing_f :
+  assert property (@(posedge i_clk) !rst_n || !trans_r || untouched);
 
   a_log_overflow_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !counts_kept_r || (overflow >= overflow_past_r));
@@ -580,6 +604,12 @@ module cmb_collector_fv
   a_stop_mode_latched :
   assert property (@(posedge i_clk) disable iff (!rst_n) stop_en_r == u_collector.stop_en_r
     && stop_limit_r == u_collector.stop_at_r && (!stop_en_r || requested <= stop_limit_r));
+
+  a_transparent_latched :
+  assert property (@(posedge i_clk) disable iff (!rst_n) trans_r == u_collector.transparent_r);
+
+  a_transparent_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!rst_n) trans_r |-> untouched);
 
   a_log_overflow_saturates :
   assert property (@(posedge i_clk) disable iff (!rst_n) !pass_start |=> overflow >= $past(
