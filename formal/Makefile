@@ -42,8 +42,9 @@ FV_hold_tree := hold
 TASKS_seq := prove replay
 
 # Activity flags of each wrapper that has more than four
-EVENTS_seq       := 7
-EVENTS_collector := 5
+EVENTS_seq         := 7
+EVENTS_collector   := 5
+EVENTS_fabric_tree := 5
 
 # Bench options. The bridge bench repeats its reset window, in which both
 # clocks run, so that the ghost watches a new command after each one.

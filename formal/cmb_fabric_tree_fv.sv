@@ -2,11 +2,15 @@
 module cmb_fabric_tree_fv
   import cmb_pkg::*;
 #(
+`ifdef FORMAL
+    parameter int unsigned STIM_W = 64 + WRAP_WORD_IDX_W + 1
+`else
     parameter int unsigned STIM_W = 64
+`endif
 ) (
     input  logic              i_clk,
     input  logic [STIM_W-1:0] i_stim,
-    output logic [       3:0] o_events
+    output logic [       4:0] o_events
 );
 
   localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
@@ -21,7 +25,9 @@ module cmb_fabric_tree_fv
   // Bits are combined only to bias the random bench toward rare resets and
   // sparse pops. Every input sequence stays reachable for the proof. Two
   // drivers of the OR tree are picked freely in every cycle, and each wrapper
-  // answers a count read with its own index added to a free base.
+  // answers a word read with a 32-bit value made of a free base, the word
+  // index and its own index. The proof's stimulus also carries the word index
+  // and the content-lost clear, and the bench mixes them from its 64 bits.
   logic                      rst_n;
   logic     [  NUM_INST-1:0] pop;
   logic     [  NUM_INST-1:0] send;
@@ -32,7 +38,7 @@ module cmb_fabric_tree_fv
   logic     [     IDX_W-1:0] driver_b;
   logic     [    WORD_W-1:0] word_b;
   logic                      drive_b;
-  logic     [FAIL_CNT_W-1:0] count_base;
+  logic     [           3:0] count_base;
 
   assign rst_n         = |i_stim[5:0];
   assign pop           = i_stim[6+:NUM_INST] & i_stim[15+:NUM_INST];
@@ -46,7 +52,15 @@ module cmb_fabric_tree_fv
   assign driver_b      = i_stim[50+:IDX_W];
   assign word_b        = i_stim[54+:WORD_W];
   assign drive_b       = i_stim[58] & i_stim[59];
-  assign count_base    = FAIL_CNT_W'(i_stim[60+:4]);
+  assign count_base    = i_stim[60+:4];
+
+`ifdef FORMAL
+  assign cnt_req.word       = i_stim[64+:WRAP_WORD_IDX_W];
+  assign cnt_req.lost_clear = i_stim[64+WRAP_WORD_IDX_W];
+`else
+  assign cnt_req.word       = i_stim[60+:WRAP_WORD_IDX_W] ^ i_stim[45+:WRAP_WORD_IDX_W];
+  assign cnt_req.lost_clear = i_stim[35] ^ i_stim[49];
+`endif
 
   // POP FAN-OUT
   logic [NUM_INST-1:0][1:0] pop_pair;
@@ -69,10 +83,26 @@ module cmb_fabric_tree_fv
   );
 
   // COUNT FAN-OUT, WRAPPER ANSWERS AND COUNT TREE
-  // A wrapper answers from a register: its count when addressed, else 0.
-  cnt_req_t [  NUM_INST-1:0]                 leaf_req;
-  logic     [  NUM_INST-1:0][FAIL_CNT_W-1:0] answer_r;
-  logic     [FAIL_CNT_W-1:0]                 cnt_root;
+  // A wrapper answers from a register: its word when addressed, else 0. It
+  // clears its content-lost bit when addressed with lost_clear.
+  cnt_req_t [   NUM_INST-1:0]                  leaf_req;
+  logic     [   NUM_INST-1:0][WRAP_WORD_W-1:0] answer_r;
+  logic     [WRAP_WORD_W-1:0]                  cnt_root;
+  logic     [   NUM_INST-1:0]                  leaf_lost_clear;
+
+  function automatic logic [WRAP_WORD_W-1:0] answer_of(
+      input logic [3:0] base, input logic [WRAP_WORD_IDX_W-1:0] word,
+      input logic [INST_W-1:0] inst);
+    return WRAP_WORD_W'({{3{base, word}}, 8'(inst)});
+  endfunction
+
+  // Wrappers that a request tells to clear their content-lost bit
+  function automatic logic [NUM_INST-1:0] lost_clear_of(input cnt_req_t req);
+    logic [NUM_INST-1:0] clear;
+    clear = '0;
+    for (int i = 0; i < NUM_INST; i++) clear[i] = req.valid && req.lost_clear && (32'(req.inst) == i);
+    return clear;
+  endfunction
 
   cmb_fanout_tree #(
       .WIDTH    (REQ_W),
@@ -92,13 +122,17 @@ module cmb_fabric_tree_fv
         answer_r[i] <= '0;
       end else begin
         answer_r[i] <= (leaf_req[i].valid && (32'(leaf_req[i].inst) == i)) ?
-            (count_base + FAIL_CNT_W'(i)) : '0;
+            answer_of(count_base, leaf_req[i].word, INST_W'(i)) : '0;
       end
     end
   end
 
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_lost_clear
+    assign leaf_lost_clear[i] = lost_clear_of(leaf_req[i])[i];
+  end
+
   cmb_or_tree #(
-      .WIDTH (FAIL_CNT_W),
+      .WIDTH (WRAP_WORD_W),
       .N     (NUM_INST),
       .LEVELS(FABRIC_LAT)
   ) u_cnt_return (
@@ -138,21 +172,27 @@ module cmb_fabric_tree_fv
 
   // GHOST
   // Inputs delayed by the fixed latencies, cleared with reset as the trees
-  // are. The expected count is taken as the read reaches the wrappers.
+  // are. The expected word is taken as the read reaches the wrappers.
   logic     [FABRIC_LAT-1:0][  NUM_INST-1:0][1:0] pop_hist_r;
   cnt_req_t [FABRIC_LAT-1:0]                      req_hist_r;
   logic     [FABRIC_LAT-1:0][    WORD_W-1:0]      or_hist_r;
   logic     [FABRIC_LAT-1:0]                      single_hist_r;
   logic     [FABRIC_LAT-1:0][    WORD_W-1:0]      single_word_hist_r;
-  logic     [  CNT_WAIT-1:0][FAIL_CNT_W-1:0]      cnt_hist_r;
-  logic     [FAIL_CNT_W-1:0]                      cnt_now;
+  logic     [  CNT_WAIT-1:0][WRAP_WORD_W-1:0]     cnt_hist_r;
+  logic     [WRAP_WORD_W-1:0]                     cnt_now;
+  cnt_req_t                                       req_due;
+  logic     [  NUM_INST-1:0]                      lost_clear_due;
+
+  assign req_due = req_hist_r[FABRIC_LAT-1];
 
   always_comb begin
     cnt_now = '0;
-    if (req_hist_r[FABRIC_LAT-1].valid && (32'(req_hist_r[FABRIC_LAT-1].inst) < NUM_INST)) begin
-      cnt_now = count_base + FAIL_CNT_W'(req_hist_r[FABRIC_LAT-1].inst);
+    if (req_due.valid && (32'(req_due.inst) < NUM_INST)) begin
+      cnt_now = answer_of(count_base, req_due.word, req_due.inst);
     end
   end
+
+  assign lost_clear_due = lost_clear_of(req_due);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -172,12 +212,13 @@ module cmb_fabric_tree_fv
     end
   end
 
-  logic [FAIL_CNT_W-1:0] cnt_expected;
+  logic [WRAP_WORD_W-1:0] cnt_expected;
 
   assign cnt_expected = cnt_hist_r[CNT_WAIT-1];
 
   // Activity seen by the bench
   assign o_events = {
+    rst_n && (leaf_lost_clear != '0),
     rst_n && (cnt_root != '0),
     rst_n && (rec_root != '0) && single_hist_r[FABRIC_LAT-1],
     rst_n && (leaf_pop[NUM_INST-1] == 2'b11),
@@ -191,6 +232,9 @@ module cmb_fabric_tree_fv
 
   a_req_at_wrapper_f :
   assert property (@(posedge i_clk) !rst_n || (leaf_req == {NUM_INST{req_hist_r[FABRIC_LAT-1]}}));
+
+  a_lost_clear_at_wrapper_f :
+  assert property (@(posedge i_clk) !rst_n || (leaf_lost_clear == lost_clear_due));
 
   a_count_return_f :
   assert property (@(posedge i_clk) !rst_n || (cnt_root == cnt_expected));
@@ -231,6 +275,12 @@ module cmb_fabric_tree_fv
         cnt_req, FABRIC_LAT
     )));
   end
+
+  a_lost_clear_at_wrapper :
+  assert property (@(posedge i_clk) disable iff (!rst_n) 1'b1 |-> ##FABRIC_LAT(
+      leaf_lost_clear == $past(
+      lost_clear_of(cnt_req), FABRIC_LAT
+  )));
 
   a_count_return :
   assert property (@(posedge i_clk) disable iff (!rst_n) 1'b1 |-> ##CNT_WAIT(cnt_root == $past(
