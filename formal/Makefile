@@ -45,6 +45,7 @@ TASKS_seq := prove replay
 EVENTS_seq         := 7
 EVENTS_collector   := 5
 EVENTS_fabric_tree := 5
+EVENTS_chain       := 6
 
 # Bench options. The bridge bench repeats its reset window, in which both
 # clocks run, so that the ghost watches a new command after each one.

@@ -4,13 +4,14 @@ module cmb_chain_fv
 #(
 `ifdef FORMAL
     parameter int unsigned STIM_W = 64 + REG_DATA_W + (cmb_cfg_pkg::NUM_INST + 1) * REPAIR_W
+                                    + cmb_cfg_pkg::NUM_INST + 3
 `else
     parameter int unsigned STIM_W = 64
 `endif
 ) (
     input  logic              i_clk,
     input  logic [STIM_W-1:0] i_stim,
-    output logic [       3:0] o_events
+    output logic [       5:0] o_events
 );
 
   localparam int unsigned NUM_INST = cmb_cfg_pkg::NUM_INST;
@@ -75,7 +76,8 @@ module cmb_chain_fv
   // Bits are combined only to bias the random bench toward rare resets,
   // single-bit chain commands and small instance numbers. Every input
   // sequence stays reachable for the proof. The proof's stimulus also carries
-  // the words, and the bench fills them from its 64 bits.
+  // the words and the group and transparent picks, and the bench fills them
+  // from its 64 bits.
   logic                               rst_n;
   logic                               por_n;
   logic         [           1:0]      access_pick;  // register access, START, fuse command
@@ -95,6 +97,10 @@ module cmb_chain_fv
   logic         [REG_DATA_W-1:0]      wdata;
   repair_word_t                       fuse_word;
   repair_word_t [  NUM_INST-1:0]      result_word;
+  logic                               trans_pick;
+  logic                               mode_pick;  // MODE.transparent outside a pass start
+  logic                               grp_end_pick;
+  logic         [  NUM_INST-1:0]      grp_pick;
 
   assign rst_n         = |i_stim[8:0];
   assign por_n         = rst_n || (|i_stim[11:9]);
@@ -114,12 +120,23 @@ module cmb_chain_fv
   assign subst_pick    = i_stim[56];
 
 `ifdef FORMAL
+  localparam int unsigned GROUP_BASE = 64 + REG_DATA_W + (NUM_INST + 1) * REPAIR_W;
+
   assign wdata     = i_stim[64+:REG_DATA_W];
   assign fuse_word = repair_word_t'(i_stim[64+REG_DATA_W+:REPAIR_W]);
   for (genvar i = 0; i < NUM_INST; i++) begin : g_word
     assign result_word[i] = repair_word_t'(i_stim[64+REG_DATA_W+(i+1)*REPAIR_W+:REPAIR_W]);
   end
+  assign trans_pick   = i_stim[GROUP_BASE];
+  assign mode_pick    = i_stim[GROUP_BASE+1];
+  assign grp_end_pick = i_stim[GROUP_BASE+2];
+  assign grp_pick     = i_stim[GROUP_BASE+3+:NUM_INST];
 `else
+  assign trans_pick   = i_stim[63] ^ i_stim[14];
+  assign mode_pick    = i_stim[16] ^ i_stim[56];
+  assign grp_end_pick = i_stim[21] & i_stim[27];
+  assign grp_pick     = i_stim[36+:NUM_INST] ^ i_stim[48+:NUM_INST];
+
   logic [2*REPAIR_W-1:0] spread;
 
   assign spread = (2 * REPAIR_W)'({(2 * REPAIR_W + STIM_W - 1) / STIM_W{i_stim}});
@@ -198,7 +215,11 @@ module cmb_chain_fv
   // test pass end, the wait for the hand-over and the retest pass. ABORT ends
   // the wait and takes priority over a retest go in the same cycle. Analysis
   // results arrive for selected instances during a pass and hold until the
-  // next pass start.
+  // next pass start, also in a transparent run. The register file refuses a
+  // transparent START with retest. A group end comes only in a run and at
+  // least two cycles after its pass start, as the sequencer's drain is longer.
+  // The repair controller samples MODE.transparent only with the pass start,
+  // so it is free in every other cycle.
   typedef enum logic [1:0] {
     RUN_TEST,
     RUN_WAIT,
@@ -208,6 +229,8 @@ module cmb_chain_fv
   logic                        run_r;
   logic                        run_q_r;
   logic                        retest_run_r;
+  logic                        trans_run_r;  // the last run started is transparent
+  logic         [         1:0] pass_age_r;  // cycles since the pass start, 0 to 2
   logic                        retest_start_r;
   logic                        aborted_r;
   run_phase_e                  phase_r;
@@ -223,6 +246,9 @@ module cmb_chain_fv
   logic                        abort;
   logic                        run_end;
   logic                        retest_go;
+  logic                        transparent;
+  logic                        grp_end;
+  logic         [NUM_INST-1:0] grp_mask;
 
   assign start = start_pick && !run_r && !fuse_busy_r && !chain_busy;
   assign pass_start = (run_r && !run_q_r) || retest_start_r;
@@ -232,12 +258,17 @@ module cmb_chain_fv
   assign run_end    = run_r && !pass_start && end_pick &&
                       (aborted_r || ((phase_r == RUN_TEST) && !retest_run_r) ||
                        (phase_r == RUN_RETEST));
+  assign transparent = pass_start ? trans_run_r : mode_pick;
+  assign grp_end = run_r && !pass_start && (pass_age_r == 2'd2) && grp_end_pick;
+  assign grp_mask = sel_r & grp_pick;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       run_r          <= 1'b0;
       run_q_r        <= 1'b0;
       retest_run_r   <= 1'b0;
+      trans_run_r    <= 1'b0;
+      pass_age_r     <= '0;
       retest_start_r <= 1'b0;
       aborted_r      <= 1'b0;
       phase_r        <= RUN_TEST;
@@ -251,6 +282,7 @@ module cmb_chain_fv
       if (start) begin
         run_r        <= 1'b1;
         retest_run_r <= retest_pick;
+        trans_run_r  <= trans_pick && !retest_pick;
         aborted_r    <= 1'b0;
         phase_r      <= RUN_TEST;
         sel_r        <= sel_pick;
@@ -259,6 +291,14 @@ module cmb_chain_fv
       end
 
       if (abort) aborted_r <= 1'b1;
+
+      if (start) begin
+        pass_age_r <= '0;
+      end else if (pass_start) begin
+        pass_age_r <= 2'd1;
+      end else if (pass_age_r == 2'd1) begin
+        pass_age_r <= 2'd2;
+      end
 
       if (pass_end) begin
         phase_r <= RUN_WAIT;
@@ -401,6 +441,7 @@ module cmb_chain_fv
   logic                           applied_pulse;
   logic                           ra_valid_out;
   chain_cmd_t                     root_cmd;
+  logic         [   NUM_INST-1:0] seal;
   chain_cmd_t   [   NUM_INST-1:0] seg_cmd;
   logic         [     NUM_INST:0] serial;
   logic         [   NUM_INST-1:0] seg_update;
@@ -421,13 +462,14 @@ module cmb_chain_fv
       .i_inst_sel          (sel_r),
       .i_pass_end          (pass_end),
       .o_retest_go         (retest_go),
-      .i_grp_end           (1'b0),
-      .i_grp_mask          ('0),
+      .i_grp_end           (grp_end),
+      .i_grp_mask          (grp_mask),
       .i_rom_run           (1'b0),
+      .i_transparent       (transparent),
       .i_seq_aborted       (aborted_r),
       .i_reg_aborted       (1'b0),
       .i_err_code          (ERR_NONE),
-      .o_seal              (),
+      .o_seal              (seal),
       .i_ra_valid          (ra_valid_r),
       .i_ra_busy           (busy_pick),
       .i_ra_verdict        (ra_verdict_r),
@@ -980,6 +1022,16 @@ module cmb_chain_fv
     end
   end
 
+  // The repair controller's pass state in a transparent run. The pass start is
+  // seen with the rise of the busy flag. After it the run is marked
+  // transparent and its analysis result is cleared, and no seal is allowed
+  // once a group may end.
+  logic transparent_ok;
+
+  assign transparent_ok = !trans_run_r || (!retest_run_r && (u_repair_ctrl.run_busy_q_r == run_q_r)
+      && ((pass_age_r == '0) ? (run_r && !run_q_r) : (u_repair_ctrl.trans_pass_r
+      && !u_repair_ctrl.valid_r && ((pass_age_r == 2'd1) || !u_repair_ctrl.seal_allowed_r))));
+
   logic [9:0] commands;  // inputs of the chain controller
 
   assign commands = {
@@ -997,6 +1049,8 @@ module cmb_chain_fv
 
   // Activity seen by the bench
   assign o_events = {
+    rst_n && grp_end && (grp_mask != '0) && trans_run_r,
+    rst_n && (seal != '0),
     rst_n && chain_update && run_r,
     rst_n && fuse_closed && subst_r && went_r,
     rst_n && collect_end,
@@ -1085,9 +1139,17 @@ module cmb_chain_fv
   a_fuse_rotation_bounded_f :
   assert property (@(posedge i_clk) !rst_n || (32'(fuse_cycles_r) <= ROTATION_LIMIT));
 
+  // A transparent run seals no group and leaves RA_STATUS.valid at 0 until
+  // the next START
+  a_transparent_no_result_f :
+  assert property (@(posedge i_clk) !rst_n || !trans_run_r || ((seal == '0) && !ra_valid_out));
+
   // Invariants
   a_rotation_state_f :
   assert property (@(posedge i_clk) !rst_n || (rotation_ok && idle_ok && environment_ok));
+
+  a_transparent_state_f :
+  assert property (@(posedge i_clk) !rst_n || transparent_ok);
 
   a_bit_state_f :
   assert property (@(posedge i_clk) !rst_n || ((subst_ok & collect_ok & loaded_ok) == '1));
@@ -1183,8 +1245,15 @@ module cmb_chain_fv
   a_fuse_rotation_bounded :
   assert property (@(posedge i_clk) disable iff (!rst_n) 32'(fuse_cycles_r) <= ROTATION_LIMIT);
 
+  a_transparent_no_result :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    trans_run_r |-> seal == '0 && !ra_valid_out);
+
   a_rotation_state :
   assert property (@(posedge i_clk) disable iff (!rst_n) rotation_ok && idle_ok && environment_ok);
+
+  a_transparent_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) transparent_ok);
 
   a_bit_state :
   assert property (@(posedge i_clk) disable iff (!rst_n) (subst_ok & collect_ok & loaded_ok) == '1);
