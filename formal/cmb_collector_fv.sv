@@ -233,12 +233,12 @@ module cmb_collector_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      pending_r    <= '0;
-      stop_en_r    <= 1'b0;
-      trans_r      <= 1'b0;
-      stop_limit_r <= '0;
-      stalled_r    <= 1'b0;
-      count_read_r <= 1'b0;
+      pending_r         <= '0;
+      stop_en_r         <= 1'b0;
+      trans_r           <= 1'b0;
+      stop_limit_r      <= '0;
+      stalled_r         <= 1'b0;
+      count_read_r      <= 1'b0;
       stop_en_seen_r    <= 1'b0;
       stop_limit_seen_r <= '0;
     end else begin
@@ -400,7 +400,10 @@ module cmb_collector_fv
   // Activity seen by the bench
   assign o_events = {
     trans_r && (fail_vec != '0),
-    stopped, count_read && (32'(log_count) == LOG_RECORDS), hold && rst_n, pop_send != '0
+    stopped,
+    count_read && (32'(log_count) == LOG_RECORDS),
+    hold && rst_n,
+    pop_send != '0
   };
 
   // PROPERTIES, PROOF FORM

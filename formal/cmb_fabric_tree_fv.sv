@@ -28,17 +28,17 @@ module cmb_fabric_tree_fv
   // answers a word read with a 32-bit value made of a free base, the word
   // index and its own index. The proof's stimulus also carries the word index
   // and the content-lost clear, and the bench mixes them from its 64 bits.
-  logic                      rst_n;
-  logic     [  NUM_INST-1:0] pop;
-  logic     [  NUM_INST-1:0] send;
-  cnt_req_t                  cnt_req;
-  logic     [     IDX_W-1:0] driver_a;
-  logic     [    WORD_W-1:0] word_a;
-  logic                      drive_a;
-  logic     [     IDX_W-1:0] driver_b;
-  logic     [    WORD_W-1:0] word_b;
-  logic                      drive_b;
-  logic     [           3:0] count_base;
+  logic                    rst_n;
+  logic     [NUM_INST-1:0] pop;
+  logic     [NUM_INST-1:0] send;
+  cnt_req_t                cnt_req;
+  logic     [   IDX_W-1:0] driver_a;
+  logic     [  WORD_W-1:0] word_a;
+  logic                    drive_a;
+  logic     [   IDX_W-1:0] driver_b;
+  logic     [  WORD_W-1:0] word_b;
+  logic                    drive_b;
+  logic     [         3:0] count_base;
 
   assign rst_n         = |i_stim[5:0];
   assign pop           = i_stim[6+:NUM_INST] & i_stim[15+:NUM_INST];
@@ -90,9 +90,9 @@ module cmb_fabric_tree_fv
   logic     [WRAP_WORD_W-1:0]                  cnt_root;
   logic     [   NUM_INST-1:0]                  leaf_lost_clear;
 
-  function automatic logic [WRAP_WORD_W-1:0] answer_of(
-      input logic [3:0] base, input logic [WRAP_WORD_IDX_W-1:0] word,
-      input logic [INST_W-1:0] inst);
+  function automatic logic [WRAP_WORD_W-1:0] answer_of(input logic [3:0] base,
+                                                       input logic [WRAP_WORD_IDX_W-1:0] word,
+                                                       input logic [INST_W-1:0] inst);
     return WRAP_WORD_W'({{3{base, word}}, 8'(inst)});
   endfunction
 
@@ -100,7 +100,9 @@ module cmb_fabric_tree_fv
   function automatic logic [NUM_INST-1:0] lost_clear_of(input cnt_req_t req);
     logic [NUM_INST-1:0] clear;
     clear = '0;
-    for (int i = 0; i < NUM_INST; i++) clear[i] = req.valid && req.lost_clear && (32'(req.inst) == i);
+    for (int i = 0; i < NUM_INST; i++) begin
+      clear[i] = req.valid && req.lost_clear && (32'(req.inst) == i);
+    end
     return clear;
   endfunction
 
@@ -128,7 +130,8 @@ module cmb_fabric_tree_fv
   end
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_lost_clear
-    assign leaf_lost_clear[i] = lost_clear_of(leaf_req[i])[i];
+    assign leaf_lost_clear[i] = leaf_req[i].valid && leaf_req[i].lost_clear
+                             && (32'(leaf_req[i].inst) == i);
   end
 
   cmb_or_tree #(
@@ -173,15 +176,15 @@ module cmb_fabric_tree_fv
   // GHOST
   // Inputs delayed by the fixed latencies, cleared with reset as the trees
   // are. The expected word is taken as the read reaches the wrappers.
-  logic     [FABRIC_LAT-1:0][  NUM_INST-1:0][1:0] pop_hist_r;
-  cnt_req_t [FABRIC_LAT-1:0]                      req_hist_r;
-  logic     [FABRIC_LAT-1:0][    WORD_W-1:0]      or_hist_r;
-  logic     [FABRIC_LAT-1:0]                      single_hist_r;
-  logic     [FABRIC_LAT-1:0][    WORD_W-1:0]      single_word_hist_r;
-  logic     [  CNT_WAIT-1:0][WRAP_WORD_W-1:0]     cnt_hist_r;
-  logic     [WRAP_WORD_W-1:0]                     cnt_now;
-  cnt_req_t                                       req_due;
-  logic     [  NUM_INST-1:0]                      lost_clear_due;
+  logic     [ FABRIC_LAT-1:0][   NUM_INST-1:0][1:0] pop_hist_r;
+  cnt_req_t [ FABRIC_LAT-1:0]                       req_hist_r;
+  logic     [ FABRIC_LAT-1:0][     WORD_W-1:0]      or_hist_r;
+  logic     [ FABRIC_LAT-1:0]                       single_hist_r;
+  logic     [ FABRIC_LAT-1:0][     WORD_W-1:0]      single_word_hist_r;
+  logic     [   CNT_WAIT-1:0][WRAP_WORD_W-1:0]      cnt_hist_r;
+  logic     [WRAP_WORD_W-1:0]                       cnt_now;
+  cnt_req_t                                         req_due;
+  logic     [   NUM_INST-1:0]                       lost_clear_due;
 
   assign req_due = req_hist_r[FABRIC_LAT-1];
 
