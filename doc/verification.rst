@@ -966,8 +966,9 @@ RTL unit and adds the ghost state its properties need. Yosys reads only
 immediate assertions and clocked properties of one expression, so each
 property is written in that form for the proof and again as concurrent SVA,
 and the bench checks both. The bench drives random bits for 200,000 cycles and
-fails unless each of the wrapper's activity flags (four, seven in the seq
-wrapper) was seen at least 8 times.
+fails unless each of the wrapper's activity flags (four, five in the
+collector and fabric_tree wrappers, six in the chain wrapper and seven in the
+seq wrapper) was seen at least 8 times.
 
 Every proof is unbounded except the replay task of the seq proof, which is
 bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the
@@ -1050,10 +1051,11 @@ That proof now runs three seeds side by side.
      - repair controller, chain controller, fan-out tree and three segments
        of 19, 9 and 28 bits (``formal/cfg_chain``, ``CHAIN_LEN`` 56), with
        the wrappers' applied repair registers. Free inputs are the chain
-       register accesses, START with or without retest, ABORT, the
-       analyses' results, the fuse controller's steps in the order the
-       interface allows, core reset and ``i_por_n``. The proof follows one
-       chain position of any value, the bench every position.
+       register accesses, START with or without retest or transparent,
+       ABORT, group ends with their masks, the analyses' results, the fuse
+       controller's steps in the order the interface allows, core reset and
+       ``i_por_n``. The proof follows one chain position of any value, the
+       bench every position.
      - * every chain bit is where its rotation has taken it, and a rotation
          of ``CHAIN_LEN`` + 1 shifts leaves every segment as it was unless a
          word was put in its place
@@ -1070,7 +1072,10 @@ That proof now runs three seeds side by side.
          UPDATE and ``CHAIN_LEN`` + 16 for SHIFT and REPLACE
        * a fuse rotation waits at most ``CHAIN_LEN`` + 16 cycles on the
          chain, and each answer to the fuse controller comes only when asked
-     - k-induction of depth 8 (``smtbmc yices``), about 65 s
+       * a transparent run seals no group, and ``RA_STATUS.valid`` stays 0
+         from its START to the next one, even when the analyses report a
+         result
+     - k-induction of depth 8 (``smtbmc yices``), about 15 s
    * - hold, hold_tree
      - two wrappers (1 bit, 2 rows) with their fail FIFOs of W + P entries
        and registered hold requests, the fabric and the root register. hold
@@ -1098,22 +1103,29 @@ That proof now runs three seeds side by side.
      - PDR, about 16 s
    * - fabric_tree
      - the registered fan-out and OR trees of nine wrappers (two levels)
-       carrying count requests and answers, each wrapper answering from a
-       register
-     - * every count request reaches every wrapper exactly FABRIC_LAT cycles
-         later, and only the addressed wrapper answers
+       carrying word requests and 32-bit answers, each wrapper answering
+       from a register with a value made of its own index, the word index
+       and a free base
+     - * every word request reaches every wrapper exactly FABRIC_LAT cycles
+         later with all its fields unchanged, and only the addressed wrapper
+         answers
+       * a content-lost clear reaches the addressed wrapper only, at the
+         same latency
        * the answer reaches the root count_lat() cycles after the request,
          the value of the one driver
      - PDR
    * - collector
      - fail collector of three wrappers with the record path modelled at its
-       fixed latency, log of 16 records
+       fixed latency, log of 16 records, normal and transparent passes, with
+       fail vectors free in both
      - every fail popped once, records back in request order with none lost
        or duplicated, one send per cycle, the tag aligned with its slot, log
        within 16 records, stop at the Nth record only with the record path
        empty, progress in count mode, and ``LOG_OVERFLOW`` and
-       ``LOG_TOTAL`` never fall until the next pass, so they hold at all ones
-     - k-induction of depth 4 (``smtbmc yices``), about 18 s
+       ``LOG_TOTAL`` never fall until the next pass, so they hold at all ones.
+       A transparent pass pops, logs, counts and holds nothing, and never
+       stops.
+     - k-induction of depth 4 (``smtbmc yices``), about 25 s
    * - bridge
      - TCK and core halves of the register bridge, TCK at most one sixth of
        the core clock, either side reset at any time, TRST falling between
@@ -1165,7 +1177,13 @@ Abstractions and limits:
   cycles of unused time from one word to the next.
 * In the chain proof the fuse controller keeps one mode per rotation, so all
   advances of a rotation either substitute or collect, as the fuse controller
-  does. Runs end without errors 1 to 6, and no ROM run is made. The
+  does. Runs end without errors 1 to 6, and no ROM run is made. A
+  transparent START never has retest, because the register file refuses it,
+  and a group ends at least two cycles after its pass start, because the
+  sequencer's drain is longer. The repair controller judges a group end by
+  the pass state of the cycle before, so a group end in the cycle after a
+  transparent pass start would be sealed if the run before was not
+  transparent. The
   configuration has no instance without spares. A capture is checked against
   the segment's own rule (the analysis valid and its verdict clean or
   repairable). That this rule gives the words that ``RA_VERDICT`` and
