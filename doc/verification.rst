@@ -393,8 +393,8 @@ changes, and a run takes a few seconds.
        two ID fails. Earlier netlist as above.
      - 24,516
 
-On the netlist of the current sources (``make synth-pnr``, 107,435 cells)
-``make xcheck`` passes 51 checks in each of its two runs, with TCK running and
+On the netlist of the release sources before transparent runs
+(``make synth-pnr``, 107,435 cells) ``make xcheck`` passes 51 checks in each of its two runs, with TCK running and
 with TCK still from power-up. The power-on load ends by cycle 2,667 and March
 C- on instance 3 takes 659 cycles in both. ``make gate`` passes 51 checks, and
 March C- on all eight macros ends without fail in 20,499 cycles, the count of
@@ -407,6 +407,11 @@ and ``RUN_CYCLES`` = 20,499 as the reference model predicts in test-pnr, and
 both ID reads return 0x434D4210. The Verilator model built in about four
 minutes on this machine, and the Icarus run took 536 seconds. Seeds other
 than 1 were not run on this netlist.
+
+With transparent runs the layout top maps to 122,283 cells, and on that
+netlist ``make xcheck`` passes 51 checks in each of its two runs, with the
+power-on load ended by cycle 2,604 in the run with TCK still and March C- on
+instance 3 in 659 cycles.
 
 The C++ harness does not run the netlist.
 
