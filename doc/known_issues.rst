@@ -43,13 +43,6 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* The cover point ``c_fuse_pulse_cut`` is not hit, so ``make coverage``
-  fails on its cover points. The cut cases of test-fuse-program and
-  test-fuse-cut reset the block after a program pulse has ended, never
-  during one.
-* test-repair-reset fails in ``resets_repaired_rows``. It expects a read of
-  0x204 to be refused as unmapped, but that word is now ``SIG_PRED[0][4]``
-  of the transparent run registers and reads 0.
 * test-trans-abort knows the cycle in which a TAP ABORT is accepted only to a
   window of about nine cycles, calibrated from a TAP START, so the TAP cases
   check the point where issue stops within that window and measure the

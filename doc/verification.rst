@@ -427,13 +427,14 @@ test-trans-reset, and of the layout top from test-pnr. Line and branch counts
 start when the first reset of a model ends, and a cover point counts only
 after the first reset of its clock domain, because the flops start from
 random values. Earlier runs counted the cycles before that reset, and those
-alone had hit ``c_fuse_pulse_cut`` and four TAP states.
+alone had hit ``c_fuse_pulse_cut`` and four TAP states. test-fuse-cut now
+cuts a program pulse with a core reset (``program_cut_in_pulse``), which
+hits it.
 
 On the current sources the run measures 97.7 % of the line points (775 of
 793) and 96.3 % of the branch points (907 of 942). The transparent run logic
 of the sequencer, element engine, fetch, wrapper, compare and content
-register is fully covered. 34 of the 35 cover points below are hit, and
-``c_fuse_pulse_cut`` is missed (see the known issues).
+register is fully covered. All 35 cover points below are hit.
 
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):
