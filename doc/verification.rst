@@ -411,7 +411,9 @@ than 1 were not run on this netlist.
 With transparent runs the layout top maps to 122,283 cells, and on that
 netlist ``make xcheck`` passes 51 checks in each of its two runs, with the
 power-on load ended by cycle 2,604 in the run with TCK still and March C- on
-instance 3 in 659 cycles.
+instance 3 in 659 cycles. ``make gate`` passes 51 checks, and March C- on all
+eight macros ends without fail in 20,499 cycles, in about 15 minutes beside
+a layout.
 
 The C++ harness does not run the netlist.
 
