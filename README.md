@@ -155,7 +155,7 @@ time-out.
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-107,435 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+122,283 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
@@ -163,28 +163,32 @@ eight-macro top is synthesized and timed whole.
 Every unit was laid out from the current sources and routed with no DRC violation and no
 negative slack at either corner, and `scripts/pnr_report.py` passed each one. The port
 budgets of `syn/constraints.sdc` leave each unit only its own share of the period at every
-port (see `syn/timing.rst`), so the margins are smaller than in layouts under earlier budgets.
-The least one at the slow corner is +48.4 ps, in the sequencer. The collector, fuse controller, chain units, TAP, APB slave and wrappers
-were laid out while the SDC still carried the class of logic on both sides, which none of
-their ports used, so their constraints were the same as today's.
+port (see `syn/timing.rst`). The sequencer, the four wrappers, the register file, the fabric,
+the repair controller and the collector were laid out again with transparent runs, from
+sources whose logic equals the current ones (later edits touched only assertions and a
+shared constant function). The other units did not change. The least margin at the slow
+corner is +40.8 ps, in the sequencer, which had +48.4 ps before transparent runs. The fuse
+controller, chain units, TAP and APB slave were laid out while the SDC still carried the
+class of logic on both sides, which none of their ports used, so their constraints were the
+same as today's.
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | current | 19,716 | 2,921.6 | 41.6 % | +48.4 / +32.4 | +238.0 / +43.7 | 0 | 18,585, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_sequencer | current | 20,053 | 2,980.9 | 41.7 % | +40.8 / +35.4 | +234.2 / +36.0 | 0 | 18,909, none unrouted | `make pnr-cmb_sequencer` |
 | cmb_scheduler | current | 1,363 | 178.6 | 42.2 % | +153.2 / +10.2 | +307.6 / +51.7 | 0 | 1,223, none unrouted | `make pnr-cmb_scheduler` |
 | cmb_collector | current | 30,081 | 4,228.5 | 42.6 % | +76.3 / +55.0 | +242.7 / +26.5 | 0 | 28,783, none unrouted | `make pnr-cmb_collector` |
-| cmb_regfile | current | 2,994 | 387.5 | 46.0 % | +143.4 / +4.5 | +300.1 / +44.9 | 0 | 3,023, none unrouted | `make pnr-cmb_regfile` |
+| cmb_regfile | current | 3,199 | 416.1 | 45.3 % | +134.7 / +6.8 | +296.1 / +46.4 | 0 | 3,231, none unrouted | `make pnr-cmb_regfile` |
 | cmb_tap_access | current | 1,329 | 179.0 | 44.4 % | +189.4 / +74.1 (TCK +3,729.9 / +59.6) | +324.3 / +36.7 (TCK +3,875.8 / +27.5) | 0 | 1,202, none unrouted | `make pnr-cmb_tap_access` |
 | cmb_apb_slave | current | 434 | 46.1 | 59.5 % | +207.4 / +51.1 | +336.8 / +50.1 | 0 | 455, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | current | 2,299 | 382.6 | 48.1 % | +170.9 / +10.7 | +313.2 / +48.8 | 0 | 2,116, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fabric | current | 2,380 | 383.3 | 49.2 % | +164.4 / +10.6 | +308.5 / +48.6 | 0 | 2,197, none unrouted | `make pnr-cmb_fabric` |
 | cmb_fuse_ctrl | current | 8,436 | 1,141.1 | 41.8 % | +161.7 / +31.6 | +301.8 / +46.6 | 0 | 7,978, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | current | 1,186 | 147.6 | 50.5 % | +175.6 / +10.6 | +319.8 / +33.4 | 0 | 1,260, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_repair_ctrl | current | 1,182 | 148.5 | 50.8 % | +170.6 / +7.6 | +317.2 / +31.9 | 0 | 1,254, none unrouted | `make pnr-cmb_repair_ctrl` |
 | cmb_chain_ctrl | current | 1,375 | 171.6 | 43.9 % | +151.5 / +15.0 | +306.0 / +46.7 | 0 | 1,263, none unrouted | `make pnr-cmb_chain_ctrl` |
 | cmb_chain_tree | current | 208 | 28.2 | 51.8 % | +209.9 / +51.8 | +338.3 / +45.7 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | current | 8,172 | 1,140.8 | 43.1 % | +99.2 / +21.6 | +267.7 / +28.4 | 0 | 7,925, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | current | 6,372 | 902.4 | 42.6 % | +113.8 / +27.4 | +278.7 / +29.5 | 0 | 6,266, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | current | 11,641 | 1,663.8 | 42.9 % | +78.1 / +29.5 | +256.9 / +27.4 | 0 | 11,313, none unrouted | `make pnr-cmb_wrapper_5` |
-| cmb_wrapper_7 | current | 9,326 | 1,319.4 | 42.6 % | +76.3 / +25.7 | +257.1 / +23.8 | 0 | 9,045, none unrouted | `make pnr-cmb_wrapper_7` |
+| cmb_wrapper_0 | current | 9,455 | 1,338.1 | 43.0 % | +78.1 / +27.6 | +256.2 / +27.1 | 0 | 9,160, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | current | 7,383 | 1,061.9 | 42.7 % | +111.7 / +18.8 | +275.6 / +26.3 | 0 | 7,238, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | current | 14,822 | 2,072.1 | 42.9 % | +78.7 / +34.4 | +255.8 / +28.0 | 0 | 14,400, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | current | 11,537 | 1,627.0 | 42.8 % | +72.8 / +20.3 | +254.3 / +23.3 | 0 | 11,180, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
