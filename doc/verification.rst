@@ -413,7 +413,8 @@ netlist ``make xcheck`` passes 51 checks in each of its two runs, with the
 power-on load ended by cycle 2,604 in the run with TCK still and March C- on
 instance 3 in 659 cycles. ``make gate`` passes 51 checks, and March C- on all
 eight macros ends without fail in 20,499 cycles, in about 15 minutes beside
-a layout.
+a layout, and ``make gate-verilator`` with seed 1 passes 51 checks with the
+same cycle count. The stuck-at runs were not repeated on this netlist.
 
 The C++ harness does not run the netlist.
 
