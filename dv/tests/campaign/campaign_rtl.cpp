@@ -14,16 +14,6 @@ using namespace cmb;
 
 namespace {
 
-void emit(int fd, const std::string& line) {
-  std::string text = line + "\n";
-  size_t done = 0;
-  while (done < text.size()) {
-    ssize_t n = write(fd, text.data() + done, text.size() - done);
-    if (n <= 0) return;
-    done += static_cast<size_t>(n);
-  }
-}
-
 std::string fault_of(const std::vector<CampaignFault>& faults, uint32_t run, uint32_t inst) {
   for (const auto& f : faults)
     if (f.run == run && f.inst == inst) return f.text;
@@ -150,25 +140,7 @@ int main(int argc, char** argv) {
 
   std::vector<int> fds;
   std::vector<pid_t> pids;
-  for (int j = 0; j < jobs; j++) {
-    int pipe_fd[2];
-    if (pipe(pipe_fd) != 0) return 2;
-    pid_t pid = fork();
-    if (pid == 0) {
-      close(pipe_fd[0]);
-      int rc = 1;
-      try {
-        rc = worker(j, jobs, first, last, pipe_fd[1]);
-      } catch (const std::exception& e) {
-        emit(pipe_fd[1], std::string("worker exception: ") + e.what());
-      }
-      close(pipe_fd[1]);
-      _exit(rc);
-    }
-    close(pipe_fd[1]);
-    fds.push_back(pipe_fd[0]);
-    pids.push_back(pid);
-  }
+  if (!spawn_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); }, &fds, &pids)) return 2;
 
   int passed = 0;
   int failed = 0;

@@ -20,16 +20,6 @@ namespace {
 constexpr uint32_t kStatusReg = 0x004;
 constexpr uint32_t kFailCountReg = 0x020;
 
-void emit(int fd, const std::string& line) {
-  const std::string text = line + "\n";
-  size_t done = 0;
-  while (done < text.size()) {
-    const ssize_t n = write(fd, text.data() + done, text.size() - done);
-    if (n <= 0) return;
-    done += static_cast<size_t>(n);
-  }
-}
-
 __attribute__((format(printf, 2, 3))) void emitf(int fd, const char* format, ...) {
   char line[512];
   va_list args;
@@ -199,25 +189,7 @@ int main(int argc, char** argv) {
 
   std::vector<int> fds;
   std::vector<pid_t> pids;
-  for (int j = 0; j < jobs; ++j) {
-    int pipe_fd[2];
-    if (pipe(pipe_fd) != 0) return 2;
-    const pid_t pid = fork();
-    if (pid == 0) {
-      close(pipe_fd[0]);
-      int rc = 1;
-      try {
-        rc = worker(j, jobs, first, last, pipe_fd[1]);
-      } catch (const std::exception& error) {
-        emit(pipe_fd[1], std::string("worker exception: ") + error.what());
-      }
-      close(pipe_fd[1]);
-      _exit(rc);
-    }
-    close(pipe_fd[1]);
-    fds.push_back(pipe_fd[0]);
-    pids.push_back(pid);
-  }
+  if (!spawn_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); }, &fds, &pids)) return 2;
 
   struct Count {
     int total = 0;

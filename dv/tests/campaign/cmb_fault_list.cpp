@@ -1,5 +1,7 @@
 #include "cmb_fault_list.h"
 
+#include <unistd.h>
+
 #include <algorithm>
 #include <memory>
 
@@ -164,6 +166,40 @@ RunOutcome model_run(const std::vector<InstShape>& shapes, const std::vector<Cam
   RunConfig cfg;
   cfg.mode = 0;
   return ref.run(cfg, ptrs);
+}
+
+void emit(int fd, const std::string& line) {
+  const std::string text = line + "\n";
+  size_t done = 0;
+  while (done < text.size()) {
+    const ssize_t n = write(fd, text.data() + done, text.size() - done);
+    if (n <= 0) return;
+    done += static_cast<size_t>(n);
+  }
+}
+
+bool spawn_workers(int jobs, const std::function<int(int, int)>& worker, std::vector<int>* fds,
+                   std::vector<pid_t>* pids) {
+  for (int j = 0; j < jobs; ++j) {
+    int pipe_fd[2];
+    if (pipe(pipe_fd) != 0) return false;
+    const pid_t pid = fork();
+    if (pid == 0) {
+      close(pipe_fd[0]);
+      int rc = 1;
+      try {
+        rc = worker(j, pipe_fd[1]);
+      } catch (const std::exception& error) {
+        emit(pipe_fd[1], std::string("worker exception: ") + error.what());
+      }
+      close(pipe_fd[1]);
+      _exit(rc);
+    }
+    close(pipe_fd[1]);
+    fds->push_back(pipe_fd[0]);
+    pids->push_back(pid);
+  }
+  return true;
 }
 
 }  // namespace cmb

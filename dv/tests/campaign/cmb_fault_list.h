@@ -1,6 +1,9 @@
 #pragma once
 
+#include <sys/types.h>
+
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -25,5 +28,13 @@ uint32_t campaign_runs(const std::vector<CampaignFault>& faults);
 
 // Built-in set over every instance, each memory carrying its own faults of one run
 RunOutcome model_run(const std::vector<InstShape>& shapes, const std::vector<CampaignFault>& faults, uint32_t run);
+
+// WORKER POOL
+// Each worker writes whole lines into its own pipe. spawn_workers forks jobs
+// workers, each running worker(index, write end), and returns the read end and
+// pid of each, or false when a pipe cannot be made.
+void emit(int fd, const std::string& line);
+bool spawn_workers(int jobs, const std::function<int(int, int)>& worker, std::vector<int>* fds,
+                   std::vector<pid_t>* pids);
 
 }  // namespace cmb
