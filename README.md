@@ -176,7 +176,7 @@ same as today's.
 |---|---|---|---|---|---|---|---|---|---|
 | cmb_sequencer | current | 20,053 | 2,980.9 | 41.7 % | +40.8 / +35.4 | +234.2 / +36.0 | 0 | 18,909, none unrouted | `make pnr-cmb_sequencer` |
 | cmb_scheduler | current | 1,363 | 178.6 | 42.2 % | +153.2 / +10.2 | +307.6 / +51.7 | 0 | 1,223, none unrouted | `make pnr-cmb_scheduler` |
-
+| cmb_collector | current | 30,074 | 4,233.5 | 42.6 % | +65.0 / +48.4 | +235.3 / +26.1 | 0 | 28,774, none unrouted | `make pnr-cmb_collector` |
 | cmb_regfile | current | 3,199 | 416.1 | 45.3 % | +134.7 / +6.8 | +296.1 / +46.4 | 0 | 3,231, none unrouted | `make pnr-cmb_regfile` |
 | cmb_tap_access | current | 1,329 | 179.0 | 44.4 % | +189.4 / +74.1 (TCK +3,729.9 / +59.6) | +324.3 / +36.7 (TCK +3,875.8 / +27.5) | 0 | 1,202, none unrouted | `make pnr-cmb_tap_access` |
 | cmb_apb_slave | current | 434 | 46.1 | 59.5 % | +207.4 / +51.1 | +336.8 / +50.1 | 0 | 455, none unrouted | `make pnr-cmb_apb_slave` |
