@@ -13,6 +13,8 @@ memory_map
 # The clear and compare flags travel side by side from the decode stage to the fail counter,
 # so that whole path is kept inside one partition. The fail FIFO reads the flag as i_push,
 # and that alias is left unmatched to avoid a cut between the flag and the counter.
+# The clear also seeds the transparent run signatures, whose check joins the fail
+# flag, so the signature path and the word return stay in the same partition.
 [match *]
 gold-nomatch dec_clear_r
 gold-nomatch dec_kind_r
@@ -33,6 +35,22 @@ gold-nomatch u_cmp.o_fail_count
 gold-nomatch fail_count
 gold-nomatch cnt_r
 gold-nomatch g_fifo.u_fifo.*i_push
+gold-nomatch dec_check_r
+gold-nomatch stim_check_r
+gold-nomatch stim_trans_*
+gold-nomatch check_fail
+gold-nomatch u_cmp.i_check_fail
+gold-nomatch g_trans.u_trans.i_clear
+gold-nomatch g_trans.u_trans.i_check
+gold-nomatch g_trans.u_trans.i_read
+gold-nomatch g_trans.u_trans.i_cmp
+gold-nomatch g_trans.u_trans.i_write
+gold-nomatch g_trans.u_trans.pipe_*
+gold-nomatch g_trans.u_trans.sig_*
+gold-nomatch g_trans.u_trans.o_*
+gold-nomatch sig_pred
+gold-nomatch sig_test
+gold-nomatch word_nxt
 
 [collect *]
 group o_fail_* o_cnt
