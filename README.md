@@ -222,8 +222,8 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved, 12 of 12 benches pass | `make formal` |
-| mutant table, 50 active rows of 61 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 45 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only), 12 of 12 benches pass | `make formal` |
+| mutant table, 66 active rows of 82 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (775 of 793), 96.3 % of branch points (907 of 942), 35 of 35 cover points hit, counted from the end of the first reset (counted from power-up as in earlier releases, the same sources give 98.7 % and 97.7 %) | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (187,321 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +894.5 ps, hold +36.7 ps | `make synth-default` |
