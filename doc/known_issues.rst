@@ -83,6 +83,13 @@ Formal
 Mutants
 =======
 
+* Of the 13 rows drawn for transparent runs over the files of the sequencer,
+  wrapper and register file, only M62, M63, M67, M69 and M73 sit on
+  transparent logic, because the draw takes lines from whole files. The
+  state tracking, rule checks, held ABORT and turnaround of the sequencer
+  and the signature compare of the wrapper have no row of their own. A draw
+  on ``cmb_wrap_trans.sv`` alone, whose lines are all new, would add rows on
+  the wrapper side.
 * Mutant M67 (the test-pass write flag of the wrapper held out of reset) is
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
