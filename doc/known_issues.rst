@@ -94,14 +94,15 @@ Mutants
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
 
-* The eqy proofs of the wrapper mutant M23 cover instances 0, 2 and 6 of the
-  default build, one per read latency, and those of M18 instances 0 and 2
-  only. The clear that M18 and M23 change now also seeds the lane signatures
-  of transparent runs, so the partition of the word return holds both
-  signatures of every lane. For M18 on instance 6 (two lanes, read latency 2)
-  PDR ran past 18 minutes on that partition without a verdict, and that
-  proof was dropped. The other instances differ in data-path parameters only
-  and are not proved.
+* The eqy proofs of the wrapper mutants M18 and M23 now cover instance 0 of
+  the default build for M23 and instances 0 and 2 for M18, where they covered
+  instances 0, 2 and 6 of both. The clear that M18 and M23 change now also
+  seeds the lane signatures of transparent runs, so the partition of the word
+  return holds both signatures of every lane and only PDR decides it. On
+  instance 6 (M18) and instances 2 and 6 (M23) PDR ran from 5 to more than 18
+  minutes, or stalled in a CI run, so those proofs were dropped to keep the
+  mutant stage decided. The other instances differ in data-path parameters
+  only and are not proved.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
   kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,
