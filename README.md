@@ -143,14 +143,18 @@ changed line reaches.
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
-use. The last run, from a fresh clone with an empty HOME on the eight cores of this machine with
-nothing else running, took 629 seconds and 73.7 CPU minutes (test 54.3, mutants 15.4, formal
-2.7, lint and elab 1.2, coverage 0.1), and its disk use peaked 3.1 GB above the start. It
-passed 4,280 checks and failed none. On two cores (`taskset -c 0,1 .ci/run`, with layouts
-running on the other cores) the same RTL and tests took 2,523 seconds and 75.0 CPU minutes and
-passed 4,280 checks, before the step budget proof took its three PDR seeds. An eight-core run
-before that change failed only that proof, whose single PDR run stalled until its 900-second
-time-out.
+use. On the sources with transparent runs, a run from a fresh clone with an empty HOME on the
+eight cores of this machine with nothing else running took 24 s for lint and elab (2.1 CPU
+minutes), 836 s for the tests (98.9 CPU minutes, 5,155 passed, 0 failed), 356 s for formal
+beside them (7.2 CPU minutes, 24 of 24) and 7 s for coverage. Its mutant stage passed 65 of 66
+rows: the equivalence proof of M23 on instance 2 stalled in PDR and was stopped after 716 s,
+so that proof and the one on instance 6 were dropped and the M23 proof kept on instance 0 (see
+the known issues). M18 and M23 then pass in 97 s and 43 s (`scripts/mutants.py run --only M18
+M23`). The whole run was not repeated after that change. An earlier whole run of the same
+tests, beside a layout on two cores for its first twelve minutes, took 1,231 seconds and 127.8
+CPU minutes (mutant stage 322 s), against 629 seconds and 73.7 CPU minutes before transparent
+runs. Most of the growth is in the tests: the new suites, the model of the no-transparent
+variant and the larger wrappers. Two cores were not measured on these sources.
 
 ## Layout
 
