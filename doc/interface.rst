@@ -2515,7 +2515,8 @@ followed by blank words. A segment is:
    * - Word
      - Contents
    * - 0
-     - Header: [31:16] 0xC5B0, [15:8] 0, [7:0] segment length L in words
+     - Header: [31:16] 0xC5B0, [15:8] length check, [7:0] segment length L
+       in words
    * - 1 + 4m
      - Record m, word 0: [4:0] instance, other bits 0
    * - 2 + 4m to 4 + 4m
@@ -2525,7 +2526,12 @@ followed by blank words. A segment is:
    * - L - 1
      - Commit word 0xF3CF3CF3
 
-L is 4 x records + 3, at least 7. The load takes all 32 data bits of record
+L is 4 x records + 3, at least 7. The length check is the CRC-8 of L with
+polynomial 0x07, initial value 0 and no reflection or final XOR (CRC-8/SMBUS,
+which gives 0xF4 for the ASCII string "123456789"), so L = 7 gives 0x15. Any
+two valid headers then differ in at least six of their 39 bits, so up to four
+flipped bits never turn one valid header into another, and the load takes a
+header that decodes as written. The load takes all 32 data bits of record
 word 0 as the instance number, so a set bit above bit 4 fails the instance
 check. Bits 31:30 of record word 3 are written 0 and ignored.
 
@@ -2536,25 +2542,28 @@ An error confined to one word is then a burst of at most 32 bits, which the
 CRC always detects.
 
 Example: one record for instance 3 with spare column 0 on bit 5 gives the raw
-words 0x56C5B00007, 0x0C00000003, 0x0000000000, 0x0000000000, 0x4F00105000,
-0x31F2445D70 and 0x05F3CF3CF3.
+words 0x49C5B01507, 0x0C00000003, 0x0000000000, 0x0000000000, 0x4F00105000,
+0x7216A92D02 and 0x05F3CF3CF3.
 
 Load
 ----
 
 A load walks the array from word 0 and reads each word at most once. The
-commit position of a segment is read right after its header, and the walk
-stops at the first failed check. At each header position p:
+commit position of a segment is read right after its header. Two failures let
+the walk read on while the words that follow are blank, so that RECOVER can
+find a partial word at the image end: a header position that fails step 3, and
+a commit word with at most one set bit outside 0x05F3CF3CF3 once the segment's
+other words have passed step 5. The walk then stops at the first word that is
+not blank. At each header position p:
 
 1. A blank word ends the image at p. All words from p to 255 must be blank.
 2. A void word is skipped as one word.
-3. Otherwise the word must decode to a valid header (tag 0xC5B0, bits 15:8
-   zero, L at least 7 and L - 3 a multiple of 4), and p + L must not exceed
-   256.
-4. If the commit position p + L - 1 is blank, the segment was interrupted.
-   Words p + 1 to p + L - 2 are searched for a word that decodes to the commit
-   constant. If one is found the image is corrupt. Otherwise the segment is
-   skipped without decoding or CRC check, and the interrupted flag is set.
+3. Otherwise the word must decode to a valid header (tag 0xC5B0, L at least
+   7, L - 3 a multiple of 4 and bits 15:8 the length check of L), and p + L
+   must not exceed 256.
+4. If the commit position p + L - 1 is blank, the segment was interrupted. It
+   is skipped without reading its other words, and the interrupted flag is
+   set. What those words hold does not matter.
 5. Otherwise the commit word must decode to 0xF3CF3CF3, the other words of
    the segment must decode, the CRC must match, instance numbers must be
    below ``NUM_INST`` and must rise strictly from each record of the segment
@@ -2562,7 +2571,8 @@ stops at the first failed check. At each header position p:
 6. The walk continues at p + L.
 
 Any failed check makes the image corrupt. A corrupt attempt is retried up to
-``FUSE_RETRY[3:0]`` more times. When the last attempt is corrupt, nothing is
+``FUSE_RETRY[3:0]`` more times. Each attempt reads ``FUSE_RETRY[3:0]`` when it
+ends. When the last attempt is corrupt, nothing is
 applied. An array of blank words only is blank, and an array of void words
 only is corrupt. Otherwise the records of good segments are applied in order,
 the last record of an instance wins, and instances without a record get the
@@ -2655,7 +2665,10 @@ still at 0 are pulsed again up to ``FUSE_RETRY[11:8]`` more times, and only
 while no set bit lies outside the target, apart from one stray bit that the
 blank word already had. A word that still fails ends the command with
 "verify failed", and the commit word is not written, so the next load skips
-the segment as interrupted.
+the segment as interrupted. A segment whose commit position is blank is
+skipped whatever its other words hold, so a PROGRAM that fails or is cut
+before its commit word leaves the segments before it applied, and the next
+PROGRAM appends after it.
 
 A word is voided by pulsing every bit that reads 0. Bits still at 0 are pulsed
 again up to ``FUSE_RETRY[11:8]`` more times until the word reads all ones. If
