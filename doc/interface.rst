@@ -2095,9 +2095,9 @@ are ignored until the next pass start.
 
 ``RA_STATUS.valid`` rises when all selected instances have their verdict.
 Until then the verdict of an instance still searching reads "not run". A run
-with ``INST_SEL`` = 0 (error 6) raises it at once with every verdict "not
-run", and a ROM run leaves it at 0 with every verdict "not run". Verdict
-fields of instances at or above ``NUM_INST`` read 3.
+with ``INST_SEL`` = 0 (error 6) that is not transparent raises it at once with
+every verdict "not run", and a ROM run leaves it at 0 with every verdict "not
+run". Verdict fields of instances at or above ``NUM_INST`` read 3.
 
 The analyses of a group are sealed two cycles after the group has drained
 (cycle e + 2 in `Slot pipeline and latencies`_), when its program ran to the
@@ -2715,7 +2715,7 @@ timing, retry and address registers can be written while busy.
 
 ``FUSE_STATUS.busy`` (and ``STATUS.fuse_busy``) rises in the cycle in which a
 command is accepted and is high whenever the load-pending flag is set. It
-falls in the cycle in which ``IRQ_STATUS.fuse`` is set.
+reads 0 from the cycle in which ``IRQ_STATUS.fuse`` first reads 1.
 
 .. list-table:: ``FUSE_STATUS``
    :header-rows: 1
@@ -3213,8 +3213,10 @@ Requests that meet in a transparent run
 Interrupts and status outputs
 =============================
 
-``IRQ_STATUS`` bits are set by events and cleared by writing 1. A set event in
-the cycle in which the clearing write is performed wins.
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. A bit reads 1
+from the cycle after its set event. A set event wins over a clearing write
+performed in its own cycle, the cycle before the bit first reads 1, and a
+clear performed from the cycle in which the bit reads 1 clears it.
 
 .. list-table::
    :header-rows: 1
@@ -3293,8 +3295,8 @@ errors 1 to 5, sets ``aborted`` = 1 and keeps the error and its code. It
 never delays ``done``.
 
 A run with error 6 always ends with ``aborted`` = 0. An ABORT accepted while
-such a run is busy changes nothing, so ``RA_STATUS.valid``, which error 6
-raises, stays 1.
+such a run is busy changes nothing, so ``RA_STATUS.valid``, which such a run
+raises unless it is transparent, stays 1.
 
 Resets in mid-operation
 =======================
@@ -3521,12 +3523,14 @@ outcome. "Busy" means ``STATUS.busy``.
        `Retest`_.
    * - LOAD while the search of the last run still runs
      - Performed. The search result is not affected.
-   * - ``IRQ_STATUS`` clear performed in the cycle of a set event
+   * - ``IRQ_STATUS`` clear performed in the cycle before the bit first
+       reads 1
      - The bit stays set.
    * - APB transfer when core reset falls on it
      - An access phase already open when ``i_rst_n`` falls is held with
-       ``o_pready`` low, then completed with ``o_pslverr`` and not performed.
-       One that opens inside the reset, or is open when ``i_por_n`` falls, is
+       ``o_pready`` low, then completed with ``o_pslverr``. It was performed
+       if the reset fell after its cycle s + 2, and not otherwise. One that
+       opens inside the reset, or is open when ``i_por_n`` falls, is
        performed after it.
    * - Access in the first cycle after ``i_rst_n`` ends
      - The reset synchronizer holds the core in reset for two more cycles.
