@@ -116,7 +116,7 @@ the fabric depth in cycles (see `Slot pipeline and latencies`_).
      - Purpose
    * - default
      - 8, see below
-     - 1 (1024 x 32)
+     - 1 (1024 x 32, read latency 1)
      - all
      - 1
      - The shipped build.
@@ -134,7 +134,9 @@ the fabric depth in cycles (see `Slot pipeline and latencies`_).
      - Limits of all fields.
    * - pnr
      - 8 ASAP7 fakeram macros (3 x 256x32, 2 x 64x21, 2 x 128x64,
-       1 x 2048x39), no spares, column mux 1
+       1 x 2048x39) as instances 0 to 7 in this order, read latency 1,
+       weights 4, 4, 4, 2, 2, 8, 8, 5, identity column and bit maps, no
+       spares, column mux 1
      - 1 port, passed through (``BUILD.NUM_ROM`` reads 1)
      - repair, diagnostics, APB, transparent runs
      - 1
@@ -577,7 +579,7 @@ Memory port packing
 * With the ECC bypass off, an ECC instance corrects single-bit errors itself.
   In test mode the bypass is on, so the compare sees raw cells.
 * ROM ports work the same way with a plain word address and the ROM's own
-  read latency.
+  read latency. The functional ROM address passes through whole.
 
 Clocks and resets
 =================
@@ -1033,7 +1035,8 @@ lie past the build's instance or ROM count read 0 and ignore writes.
        built-in run), [10:8] loop stack depth (0 to 4). After a run both
        keep the values with which it ended (the END entry, or the entry at
        which an ABORT or an error stopped it, which reads 0 after a program
-       counter range error) until the next START clears them.
+       counter range error) until the next START clears them. An END that
+       leaves frames on the stack keeps their depth in [10:8].
    * - 0x011
      - ``STEPS``
      - RO
@@ -1330,7 +1333,8 @@ Performance
 * Inside an element one slot is issued every cycle, with no idle slot between
   addresses.
 * Between two elements there are at most two idle slots. Each BG_BEGIN,
-  BG_END, REP_BEGIN and REP_END between them may add one more.
+  BG_END, REP_BEGIN, REP_END and PAUSE between them may add one more, and a
+  PAUSE also issues its own ``cycles`` + 1 idle slots.
 * March C- on a 4,096-word instance takes at most 10N + 64 cycles of
   ``RUN_CYCLES``. Four instances of different depths in one group take at
   most the deepest one's time plus 64 cycles.
@@ -2093,11 +2097,12 @@ word reads 0. An instance that saw no ``i_seal`` since its pass start keeps
 ``o_valid`` low. Seals after the first and compare results after the seal
 are ignored until the next pass start.
 
-``RA_STATUS.valid`` rises when all selected instances have their verdict.
-Until then the verdict of an instance still searching reads "not run". A run
-with ``INST_SEL`` = 0 (error 6) that is not transparent raises it at once with
-every verdict "not run", and a ROM run leaves it at 0 with every verdict "not
-run". Verdict fields of instances at or above ``NUM_INST`` read 3.
+``RA_STATUS.valid`` rises in the cycle after the last selected instance's
+``o_valid``. Until then the verdict of an instance still searching reads "not
+run". A run with ``INST_SEL`` = 0 (error 6) that is not transparent raises it
+at once with every verdict "not run", and a ROM run leaves it at 0 with every
+verdict "not run". Verdict fields of instances at or above ``NUM_INST``
+read 3.
 
 The analyses of a group are sealed two cycles after the group has drained
 (cycle e + 2 in `Slot pipeline and latencies`_), when its program ran to the
@@ -2697,12 +2702,12 @@ follow it:
 A load reports both cases as corrupt. In any other corrupt image RECOVER
 writes nothing and the result is "image corrupt".
 
-READ reads word ``FUSE_ADDR`` once. ``FUSE_RDATA`` takes its raw data bits
-and ``FUSE_RCHECK`` its raw check bits with the flags of the decoder. A
-syndrome equal to one column sets "one bit corrected", any other nonzero
-syndrome sets "uncorrectable", and the blank and void flags give the word
-classes. LOAD performs a load as at power-on, with the current register
-values.
+READ reads once the word that ``FUSE_ADDR`` names when READ is accepted.
+``FUSE_RDATA`` takes its raw data bits and ``FUSE_RCHECK`` its raw check bits
+with the flags of the decoder. A syndrome equal to one column sets "one bit
+corrected", any other nonzero syndrome sets "uncorrectable", and the blank and
+void flags give the word classes. LOAD performs a load as at power-on, with
+the current register values.
 
 Fuse commands and status
 ------------------------
@@ -3145,11 +3150,11 @@ Inside an element one slot is issued every cycle. In the test pass each read
 followed by a write at the same address adds G idle slots, and no other idle
 slot is added between addresses. The turnaround slots have kind 3, carry the
 element's fields and never carry ``first`` or ``advance``. In the prediction
-pass each ELEMENT without a compare read may add one more idle slot between
-elements. Transparent March C- on a group whose deepest instance has N words
-takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES`` (123,008 for
-N = 4,096 with G = 4), and four instances of different depths in one group
-take at most the deepest one's time plus 128 cycles.
+pass each ELEMENT without a compare read and each PAUSE may add one more idle
+slot between elements. Transparent March C- on a group whose deepest instance
+has N words takes at most (5 + 9 + 4G) x N + 128 cycles of ``RUN_CYCLES``
+(123,008 for N = 4,096 with G = 4), and four instances of different depths in
+one group take at most the deepest one's time plus 128 cycles.
 
 Register words
 --------------
@@ -3291,8 +3296,8 @@ stack underflow. The budget comes first because the instruction is never
 executed. When an accepted ABORT reaches the sequencer in the cycle in which
 an instruction would raise an error, the abort is taken, ``aborted`` = 1 and
 no error is reported. An ABORT accepted later, while the run drains after
-errors 1 to 5, sets ``aborted`` = 1 and keeps the error and its code. It
-never delays ``done``.
+errors 1 to 5 or 7 to 9, sets ``aborted`` = 1 and keeps the error and its
+code. It never delays ``done``.
 
 A run with error 6 always ends with ``aborted`` = 0. An ABORT accepted while
 such a run is busy changes nothing, so ``RA_STATUS.valid``, which such a run
@@ -3458,7 +3463,7 @@ outcome. "Busy" means ``STATUS.busy``.
        included, so none of them shows the previous run.
    * - ABORT and an error in the same cycle
      - The abort is taken, ``aborted`` = 1 and no error is reported.
-   * - ABORT while a run drains after errors 1 to 5
+   * - ABORT while a run drains after errors 1 to 5 or 7 to 9
      - ``aborted`` = 1, the error and its code are kept. ``done`` is never
        delayed by the ABORT.
    * - ABORT while a run with ``INST_SEL`` = 0 (or ``ROM_SEL`` = 0) is busy

@@ -111,7 +111,8 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
 
 Each build's list names the common package and its own configuration package, then includes
 `rtl/cmb_units.f`, the one list of unit sources. That list is read with `-F`, so its paths are
-relative to `rtl/`.
+relative to `rtl/`. The primitive `cmb_rf_1r1w` returns read data in the cycle after `i_re`, and
+a read of the word written in the same cycle returns the old word.
 
 The default build is also linted, elaborated and tested with each of `HAS_REPAIR`, `HAS_DIAG`,
 `HAS_ROM`, `HAS_APB` and `HAS_TRANSPARENT` set to 0 by parameter override (variants
