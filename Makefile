@@ -627,7 +627,7 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 # (-k in particular) break its chain of copy rules.
 PNR_DIR    ?= $(BUILD_DIR)/pnr-run
 PNR_CORES  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
-PNR_UNITS  ?= cmb_sequencer cmb_scheduler cmb_collector cmb_regfile cmb_tap_access cmb_apb_slave \
+PNR_UNITS  ?= cmb_reset cmb_sequencer cmb_scheduler cmb_collector cmb_regfile cmb_tap_access cmb_apb_slave \
 	cmb_fabric cmb_fuse_ctrl cmb_repair_ctrl cmb_chain_ctrl cmb_chain_tree cmb_wrapper_0 cmb_wrapper_3 \
 	cmb_wrapper_5 cmb_wrapper_7
 PNR_FLOW    = env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

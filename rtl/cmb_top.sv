@@ -83,22 +83,15 @@ module cmb_top
   localparam int unsigned STACK_DEPTH_W = $clog2(LOOP_DEPTH + 1);
 
   // RESETS
-  logic core_rst_raw_n;
   logic core_rst_n;
   logic por_rst_n;
 
-  assign core_rst_raw_n = i_rst_n & i_por_n;
-
-  cmb_rst_sync u_core_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(core_rst_raw_n),
-      .o_rst_n(core_rst_n)
-  );
-
-  cmb_rst_sync u_por_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_por_n),
-      .o_rst_n(por_rst_n)
+  cmb_reset u_reset (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_por_n    (i_por_n),
+      .o_rst_n    (core_rst_n),
+      .o_por_rst_n(por_rst_n)
   );
 
   // REGISTER ACCESS

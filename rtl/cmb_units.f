@@ -1,12 +1,12 @@
 prim/cmb_fifo.sv
 prim/cmb_ram_sp.sv
 prim/cmb_rf_1r1w.sv
-prim/cmb_rst_sync.sv
 prim/cmb_async_rst_sync.sv
 prim/cmb_sync.sv
 prim/cmb_keep_reg.sv
 prim/cmb_fanout_tree.sv
 prim/cmb_or_tree.sv
+core/cmb_reset.sv
 core/cmb_alg_rom.sv
 core/cmb_apb_slave.sv
 core/cmb_bridge_core.sv

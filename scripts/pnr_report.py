@@ -84,6 +84,7 @@ def worst_paths(body, title, path):
 def corner_timing(text, path):
     slack = {}
     groups = {}
+    reset = {}
     nets = None
     for line in text.splitlines():
         if not line.strip():
@@ -98,13 +99,18 @@ def corner_timing(text, path):
             corner, clock, check, value, group = match.groups()
             groups[(corner, clock, check, group)] = float(value)
             continue
+        match = re.fullmatch(r"reset (\S+) (setup|hold) (-?\d+\.\d+|none)", line.strip())
+        if match:
+            corner, check, value = match.groups()
+            reset[(corner, check)] = None if value == "none" else float(value)
+            continue
         match = re.fullmatch(r"nets routed (\d+) unrouted (\d+)", line.strip())
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
         raise ReportError(f"{path}: unparsed line '{line}'")
-    if not slack or nets is None:
-        raise ReportError(f"{path}: no slack or net lines")
+    if not slack or not reset or nets is None:
+        raise ReportError(f"{path}: no slack, reset or net lines")
 
     # Each slack line must be the worst of its group lines
     for key, value in slack.items():
@@ -118,7 +124,7 @@ def corner_timing(text, path):
     for key in groups:
         if key[:3] not in slack:
             raise ReportError(f"{path}: group line without a slack line for {' '.join(key[:3])}")
-    return slack, groups, nets
+    return slack, groups, reset, nets
 
 
 # ROUTER DRC REPORT
@@ -155,7 +161,7 @@ def summarize(work_home, platform, nickname, variant):
         worst[check] = worst_paths(sections[title], title, finish_path)
 
     corner_path = reports / "6_corner_timing.rpt"
-    slack, groups, (routed, unrouted) = corner_timing(read_text(corner_path), corner_path)
+    slack, groups, reset, (routed, unrouted) = corner_timing(read_text(corner_path), corner_path)
     drc_path = reports / "5_route_drc.rpt"
     drc = drc_count(read_text(drc_path), drc_path)
 
@@ -178,6 +184,20 @@ def summarize(work_home, platform, nickname, variant):
                 if value is not None and value < 0:
                     failures.append(f"{check} slack {value:.2f} ps at {corner} on {clock}")
             print(f"{clock:<12} {corner:<8} {values[0]:>10} {values[1]:>10}")
+
+    # The reset release must be timed at every corner
+    for corner in corners:
+        values = []
+        for check in ("setup", "hold"):
+            value = reset.get((corner, check))
+            if value is None:
+                failures.append(f"reset release {check} not timed at {corner}")
+                values.append("none")
+                continue
+            values.append(f"{value:.2f}")
+            if value < 0:
+                failures.append(f"reset release {check} slack {value:.2f} ps at {corner}")
+        print(f"{'reset':<12} {corner:<8} {values[0]:>10} {values[1]:>10}")
 
     # The worst path of each path group in the final report must be the worst
     # of its group lines over every corner and clock, and the reverse

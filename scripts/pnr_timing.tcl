@@ -69,6 +69,29 @@ foreach corner_name $corners {
   }
 }
 
+# RESET RELEASE
+# Worst slack of the paths that carry a reset release: from the reset ports of
+# a unit, and from the synchronizers of cmb_reset to its outputs.
+set reset_inputs [get_ports -quiet {i_rst_n i_por_n}]
+set reset_outputs [get_ports -quiet {o_rst_n o_por_rst_n}]
+foreach corner_name $corners {
+  set corner_args {}
+  if {[env_var_exists_and_non_empty CORNERS]} {
+    set corner_args [list -corner $corner_name]
+  }
+  foreach {check delay} {setup max hold min} {
+    set search [list -path_delay $delay {*}$corner_args -group_path_count 1]
+    set worst {}
+    if {[llength $reset_inputs]} {
+      set worst [lesser $worst [worst_slack {*}$search -from $reset_inputs]]
+    }
+    if {[llength $reset_outputs]} {
+      set worst [lesser $worst [worst_slack {*}$search -to $reset_outputs]]
+    }
+    puts $report "reset $corner_name $check [slack_text $worst]"
+  }
+}
+
 # ROUTED SIGNAL NETS
 # A net with two or more pins and no wire is unrouted
 set routed 0

@@ -19,15 +19,21 @@ if {$has_tck} {
 # Share of the period outside the unit for each class: reg (registered on
 # this side), logic (logic here, a flop on the other side) and pin (a pin of
 # the block). Ports that a unit table does not name are reg, and a design
-# without a table has pins only.
+# without a table has pins only. Async ports take a reset pin of the block into
+# the clear pins of a synchronizer and are not timed.
 array set share_max {pin 0.30 reg 0.80 logic 0.30}
-set input_min_share 0.05
-set output_min_share 0.0
+
+# Between units an output may change from the clock edge on and an input takes
+# no earlier arrival than that, so the minimum budgets add up like the maximum
+# ones. Pins keep the minimum input delay stated for the block.
+array set share_min_input {pin 0.05 reg 0.0 logic 0.0}
+array set share_min_output {pin 0.0 reg 0.0 logic 0.0}
 
 set tap_names {i_tms i_tdi i_trst_n o_tdo o_tdo_en}
 set clock_names {i_clk i_tck}
 
-# Resets leave the reset synchronizers from flops and fan out in every unit.
+# Resets leave the synchronizers of cmb_reset from flops and fan out in every
+# unit.
 set reset_names {i_rst_n i_por_n i_rst_pin_n i_por_pin_n}
 
 # UNIT TABLES
@@ -93,6 +99,8 @@ unit_table cmb_chain_ctrl logic {
 
 unit_table cmb_chain_tree logic {}
 
+unit_table cmb_reset async {i_rst_n i_por_n}
+
 unit_table cmb_wrapper logic {i_slot i_member i_pop i_pop_send i_cnt_req}
 unit_table cmb_wrapper pin {
   o_mem_ce o_mem_we o_mem_addr o_mem_wdata o_mem_wmask o_mem_ecc_bypass i_mem_rdata o_test_mode
@@ -116,20 +124,20 @@ proc port_class {design is_unit name} {
   if {!$is_unit} {
     return pin
   }
-  if {[lsearch -exact $reset_names $name] >= 0} {
-    return logic
-  }
-  foreach class {pin logic} {
+  foreach class {async pin logic} {
     if {[info exists unit_ports($design,$class)] &&
         [lsearch -exact $unit_ports($design,$class) $name] >= 0} {
       return $class
     }
   }
+  if {[lsearch -exact $reset_names $name] >= 0} {
+    return logic
+  }
   return reg
 }
 
 proc constrain_ports {ports clock period class} {
-  global share_max input_min_share output_min_share
+  global share_max share_min_input share_min_output
   set inputs {}
   set outputs {}
   foreach port $ports {
@@ -142,16 +150,16 @@ proc constrain_ports {ports clock period class} {
   set max_delay [expr {$period * $share_max($class)}]
   if {[llength $inputs]} {
     set_input_delay -clock $clock -max $max_delay $inputs
-    set_input_delay -clock $clock -min [expr {$period * $input_min_share}] $inputs
+    set_input_delay -clock $clock -min [expr {$period * $share_min_input($class)}] $inputs
   }
   if {[llength $outputs]} {
     set_output_delay -clock $clock -max $max_delay $outputs
-    set_output_delay -clock $clock -min [expr {$period * $output_min_share}] $outputs
+    set_output_delay -clock $clock -min [expr {$period * $share_min_output($class)}] $outputs
   }
 }
 
 # Bits of a bus port are named with their index, which the tables leave out.
-array set class_ports {pin {} reg {} logic {}}
+array set class_ports {pin {} reg {} logic {} async {}}
 set tap_ports {}
 foreach port [concat [all_inputs] [all_outputs]] {
   regsub {\[[0-9]+\]$} [get_name $port] {} name
@@ -167,6 +175,9 @@ foreach port [concat [all_inputs] [all_outputs]] {
 
 foreach class {pin reg logic} {
   constrain_ports $class_ports($class) i_clk $clk_period $class
+}
+if {[llength $class_ports(async)]} {
+  set_false_path -from $class_ports(async)
 }
 if {$has_tck && [llength $tap_ports]} {
   constrain_ports $tap_ports i_tck $tck_period pin

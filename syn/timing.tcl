@@ -3,7 +3,8 @@ load_design 1_synth.odb 1_synth.sdc
 
 # PRE-PLACEMENT EXCEPTIONS
 # Reset nets get their buffer trees at placement, so reset paths are left out
-# here and timed from placement on with the plain SDC.
+# here. The unit layouts time them, cmb_reset up to its outputs and every other
+# unit from its reset ports.
 set reset_ports [get_ports -quiet {*rst*_n *por_n}]
 set reset_cells [get_cells -quiet *rst_sync*]
 if {[llength $reset_ports]} {
