@@ -14,6 +14,10 @@ Timing
   passes its synchronizer, so the payload needs no tighter bound, but no
   maximum delay constrains the skew of the payload wires against the level.
   A routed layout of the whole block would need one.
+* The port budgets take the clock edge at every unit's clock port as the
+  same. The clock tree above the units is not laid out, so its skew is in no
+  budget, for maximum or minimum delays. A layout of the whole block would
+  have to balance the unit clock ports or take the skew out of the budgets.
 
 Gate level
 ==========

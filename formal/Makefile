@@ -13,7 +13,7 @@ PROOFS := seq fuse_walk chain bridge collector fabric fabric_tree hold hold_tree
 RTL_fifo      := rtl/prim/cmb_fifo.sv
 RTL_regfile   := rtl/pkg/cmb_pkg.sv rtl/cfg/default/cmb_cfg_pkg.sv rtl/core/cmb_regfile.sv
 RTL_fuse_port := rtl/pkg/cmb_pkg.sv rtl/repair/cmb_fuse_pkg.sv rtl/repair/cmb_fuse_port.sv
-RTL_bridge    := rtl/pkg/cmb_pkg.sv rtl/prim/cmb_sync.sv rtl/prim/cmb_async_rst_sync.sv \
+RTL_bridge    := rtl/pkg/cmb_pkg.sv rtl/prim/cmb_sync.sv rtl/prim/cmb_rst_sync.sv \
                  rtl/core/cmb_bridge_tck.sv rtl/core/cmb_bridge_core.sv
 RTL_collector := rtl/pkg/cmb_pkg.sv formal/cmb_cfg_pkg.sv rtl/prim/cmb_fifo.sv \
                  rtl/diag/cmb_fail_log.sv rtl/diag/cmb_collector.sv

@@ -177,7 +177,7 @@ module cmb_bridge_fv
   logic [REG_DATA_W-1:0] ack_rdata_r;
   logic                  waited_r;
 
-  cmb_async_rst_sync u_core_rst_sync (
+  cmb_rst_sync u_core_rst_sync (
       .i_clk  (clk),
       .i_rst_n(core_rst_raw_n),
       .o_rst_n(core_rst_n)

@@ -1,6 +1,7 @@
 prim/cmb_fifo.sv
 prim/cmb_ram_sp.sv
 prim/cmb_rf_1r1w.sv
+prim/cmb_rst_sync.sv
 prim/cmb_async_rst_sync.sv
 prim/cmb_sync.sv
 prim/cmb_keep_reg.sv

@@ -19,8 +19,8 @@ if {$has_tck} {
 # Share of the period outside the unit for each class: reg (registered on
 # this side), logic (logic here, a flop on the other side) and pin (a pin of
 # the block). Ports that a unit table does not name are reg, and a design
-# without a table has pins only. Async ports take a reset pin of the block into
-# the clear pins of a synchronizer and are not timed.
+# without a table has pins only. Async ports take a reset pin of the block,
+# which asserts a reset at any time, and are not timed.
 array set share_max {pin 0.30 reg 0.80 logic 0.30}
 
 # Between units an output may change from the clock edge on and an input takes
@@ -32,8 +32,8 @@ array set share_min_output {pin 0.0 reg 0.0 logic 0.0}
 set tap_names {i_tms i_tdi i_trst_n o_tdo o_tdo_en}
 set clock_names {i_clk i_tck}
 
-# Resets leave the synchronizers of cmb_reset from flops and fan out in every
-# unit.
+# Resets leave cmb_reset through the last flop of a synchronizer and fan out in
+# every unit.
 set reset_names {i_rst_n i_por_n i_rst_pin_n i_por_pin_n}
 
 # UNIT TABLES

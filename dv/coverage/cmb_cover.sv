@@ -51,7 +51,7 @@ module cmb_cover;
 
   c_reset_in_pause :
   cover property (@(posedge cmb_tb_top.i_clk)
-    cmb_tb_top.u_top.u_sequencer.pause_active_r && !cmb_tb_top.u_top.core_rst_raw_n);
+    cmb_tb_top.u_top.u_sequencer.pause_active_r && !cmb_tb_top.u_top.u_reset.core_pins_n);
 
   // RUNS
   c_abort_busy :

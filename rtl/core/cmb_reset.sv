@@ -7,19 +7,19 @@ module cmb_reset (
     output logic o_por_rst_n
 );
 
-  // Both outputs leave the last flop of their synchronizer, so the release
-  // reaches every unit as a registered signal under the port budgets.
+  // The release leaves the last synchronizer flop through the AND of each
+  // synchronizer, which the layout of this unit times up to the outputs.
   logic core_pins_n;
 
   assign core_pins_n = i_rst_n & i_por_n;
 
-  cmb_async_rst_sync u_core_rst_sync (
+  cmb_rst_sync u_core_rst_sync (
       .i_clk  (i_clk),
       .i_rst_n(core_pins_n),
       .o_rst_n(o_rst_n)
   );
 
-  cmb_async_rst_sync u_por_rst_sync (
+  cmb_rst_sync u_por_rst_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_por_n),
       .o_rst_n(o_por_rst_n)

@@ -84,7 +84,7 @@ module tb_prim;
       .o_sync (sync_out)
   );
 
-  cmb_async_rst_sync u_rst_sync (
+  cmb_rst_sync u_rst_sync (
       .i_clk  (clk),
       .i_rst_n(rst_in_n),
       .o_rst_n(rst_out_n)

@@ -9,7 +9,7 @@ PHASE_SEED ?= 7
 PHASES    ?= fixed_phase random_phase
 
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
-      $(ROOT)/rtl/prim/cmb_sync.sv $(ROOT)/rtl/prim/cmb_async_rst_sync.sv \
+      $(ROOT)/rtl/prim/cmb_sync.sv $(ROOT)/rtl/prim/cmb_rst_sync.sv $(ROOT)/rtl/prim/cmb_async_rst_sync.sv \
       $(addprefix $(ROOT)/rtl/core/,cmb_tap_ctrl.sv cmb_tap_regs.sv cmb_bridge_tck.sv \
         cmb_bridge_core.sv cmb_tap_access.sv)
 

@@ -66,7 +66,7 @@ module tb_tap;
 
   assign core_rst_raw_n = rst_pin_n && por_pin_n;
 
-  cmb_async_rst_sync u_core_rst_sync (
+  cmb_rst_sync u_core_rst_sync (
       .i_clk  (clk),
       .i_rst_n(core_rst_raw_n),
       .o_rst_n(core_rst_n)
