@@ -7,6 +7,7 @@ prim/cmb_sync.sv
 prim/cmb_keep_reg.sv
 prim/cmb_fanout_tree.sv
 prim/cmb_or_tree.sv
+core/cmb_reset.sv
 core/cmb_alg_rom.sv
 core/cmb_apb_slave.sv
 core/cmb_bridge_core.sv
