@@ -434,7 +434,8 @@ $(eval $(call tb_rule,meet_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp d
 test-meet:
 	$(call run_suite,test-meet,meet_default,)
 
-# Live PC with its loop depth, and data bits above each instance's width
+# Live PC with its loop depth, PC after range errors, and data bits above each
+# instance's width
 $(eval $(call tb_rule,pc_width,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_pc_width_test.cpp))
 
 test-pc-width:

@@ -788,6 +788,23 @@ static void test_trans_rules() {
               bench.run(trans_config(builtin_mode(alg))).err_code == kErrPcRange,
           "reserved algorithm " + std::to_string(alg) + " error 4");
   }
+
+  // A reserved algorithm fails at its first fetch, in the first of two groups
+  InstShape heavy = s;
+  heavy.weight = 4;
+  for (uint32_t alg = 5; alg < 8; alg++) {
+    for (const bool transparent : {false, true}) {
+      Bench bench({heavy, heavy});
+      RunConfig config = trans_config(builtin_mode(alg, transparent));
+      config.toggle_budget = 4;
+      const RunOutcome out = bench.run(config);
+      check(out.err_code == kErrPcRange && out.steps == 0 && out.slots == 0 && out.pause_cycles == 0 &&
+                out.groups.size() == 2 && out.passes.size() == (transparent ? 1u : 0u) && bench.writes() == 0 &&
+                bench.restored(),
+            "reserved algorithm " + std::to_string(alg) + (transparent ? " transparent" : "") +
+                " issues nothing and executes nothing");
+    }
+  }
   Bench normal({s});
   const RunOutcome entries = normal.run(trans_config(builtin_mode(kAlgTransMarchC)));
   check(entries.err_code == kErrNone && builtin_entry(kAlgTransMarchC) == 1 && builtin_algorithms()[4].size() == 6,

@@ -524,6 +524,176 @@ void test_pc_builtin() {
   }
 }
 
+// PROGRAM COUNTER RANGE ERRORS
+// Error 4 ends a run at a fetch past the program, where PC keeps entry 0 and
+// the depth of the stack at that fetch. A reserved algorithm fails at its
+// first fetch, so it issues nothing and executes nothing.
+struct RangeCase {
+  std::string name;
+  uint32_t mode;
+  uint32_t sel;
+  uint32_t budget;                // TOGGLE_BUDGET
+  std::vector<uint64_t> program;  // store runs only, padded to 64 entries
+  uint32_t end_pc;
+};
+
+// A store run that ends at END (entry 3) at depth 2
+const std::vector<uint64_t> kMarker = {rep_begin(0), bg_begin(1u << kSolid), pause(0), end()};
+constexpr uint32_t kMarkerPc = pc_word(3, 2);
+
+std::vector<uint64_t> padded(std::vector<uint64_t> words) {
+  while (words.size() < 64) words.push_back(pause(0));
+  return words;
+}
+
+// Test accesses and writes of each instance
+struct AccessCount {
+  bool on = false;
+  std::vector<uint64_t> accesses;
+  std::vector<uint64_t> writes;
+
+  explicit AccessCount(Harness& h) : accesses(h.num_inst()), writes(h.num_inst()) {
+    h.add_monitor([this](Harness& edge) {
+      if (!on) return;
+      for (int i = 0; i < edge.num_inst(); ++i) {
+        const MemPort& port = edge.mem_port(i);
+        if (!port.test_mode || !port.ce) continue;
+        ++accesses[i];
+        if (port.we) ++writes[i];
+      }
+    });
+  }
+
+  void clear() {
+    std::fill(accesses.begin(), accesses.end(), 0);
+    std::fill(writes.begin(), writes.end(), 0);
+  }
+};
+
+void run_marker(Harness& h) {
+  check(!h.load_ucode(kMarker), "marker: load refused");
+  const uint64_t start = start_run(h, mode_of(kSrcUcode), kPauseInst);
+  const RunResult result = h.wait_done(2000, start);
+  check(!result.timeout && (result.status & kStRunBits) == (kStReady | kStDone), "marker: STATUS 0x%08x",
+        result.status);
+  expect_pc(h, kMarkerPc, "marker run");
+}
+
+void run_range_case(Harness& h, AccessCount& count, const RangeCase& item, bool marker) {
+  const std::string& name = item.name;
+  RunConfig config = make_config(h, item.mode, item.sel, item.program, item.budget);
+  const RunOutcome want = predict(h, config);
+  const bool reserved = (item.mode & 3) == kSrcOne;
+  check(want.err_code == kErrPcRange, "%s: model error code %u", name.c_str(), want.err_code);
+  if (reserved) {
+    check(want.steps == 0 && want.slots == 0 && want.pause_cycles == 0, "%s: model STEPS %u, %llu slots",
+          name.c_str(), want.steps, static_cast<unsigned long long>(want.slots));
+  }
+  check(!want.groups.empty(), "%s: model forms no group", name.c_str());
+  const uint32_t first_group = want.groups.empty() ? 0 : want.groups.front();
+
+  if (marker) run_marker(h);
+  if (!reserved) check(!h.load_ucode(item.program), "%s: load refused", name.c_str());
+  write_ok(h, Master::kApb, kIrqStatus, 0xF);
+  count.clear();
+  count.on = true;
+  const uint64_t start = start_run(h, item.mode, item.sel, item.budget);
+  const RunResult result = h.wait_done(2 * run_bound(want), start);
+  count.on = false;
+
+  check(!result.timeout, "%s: run did not end", name.c_str());
+  check((result.status & kStRunBits) == (kStReady | kStDone | kStError | (kErrPcRange << 8)),
+        "%s: STATUS 0x%08x, expected done and error with code 4", name.c_str(), result.status);
+  check(result.steps == want.steps, "%s: STEPS %u, model %u", name.c_str(), result.steps, want.steps);
+  check(result.inst_fail == 0, "%s: INST_FAIL 0x%08x", name.c_str(), result.inst_fail);
+  for (int i = 0; i < h.num_inst(); ++i) {
+    check(result.fail_count[i] == 0, "%s: FAIL_COUNT[%d] %u", name.c_str(), i, result.fail_count[i]);
+  }
+  const uint32_t group = read_ok(h, Master::kApb, kGroup);
+  check(group == first_group, "%s: GROUP 0x%08x, expected the first group 0x%08x", name.c_str(), group,
+        first_group);
+  const uint32_t irq = read_ok(h, Master::kApb, kIrqStatus) & (kIrqDone | kIrqError | kIrqStopped);
+  check(irq == (kIrqDone | kIrqError), "%s: IRQ_STATUS 0x%x, expected done and error", name.c_str(), irq);
+
+  // Later groups are not run, and a reserved algorithm issues nothing at all
+  const bool transparent_run = (item.mode & kModeTransparentBit) != 0;
+  for (int i = 0; i < h.num_inst(); ++i) {
+    const bool silent = reserved || !((first_group >> i) & 1u);
+    check(!silent || count.accesses[i] == 0, "%s: %llu test accesses on instance %d", name.c_str(),
+          static_cast<unsigned long long>(count.accesses[i]), i);
+    check(!transparent_run || count.writes[i] == 0, "%s: %llu test writes on instance %d in the prediction pass",
+          name.c_str(), static_cast<unsigned long long>(count.writes[i]), i);
+  }
+
+  expect_pc(h, item.end_pc, name + ", after the run");
+  note("%s: STEPS %u, RUN_CYCLES %u, GROUP 0x%02x", name.c_str(), result.steps, result.run_cycles, group);
+}
+
+void test_pc_range() {
+  auto h = make_harness(407, case_bound(0));
+  AccessCount count(*h);
+  const uint32_t open = 1u << 6;
+  const uint32_t split = 0x88;  // two groups at a budget of 5
+  const uint32_t small = 5;
+  const uint32_t full = 0xFFFF;
+
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h->num_inst(); ++i) shapes.push_back(h->shape(i));
+  uint32_t overweight = 0;
+  const std::vector<uint32_t> groups = RefModel::form_groups(shapes, split, small, &overweight);
+  check(groups.size() == 2, "INST_SEL 0x%x with budget %u forms %zu groups, expected 2", split, small,
+        groups.size());
+
+  std::vector<RangeCase> cases;
+  for (uint32_t alg = 5; alg < 8; ++alg) {
+    const std::string tag = "algorithm " + std::to_string(alg);
+    cases.push_back({tag, mode_of(kSrcOne, alg), open, full, {}, 0});
+    cases.push_back({tag + ", transparent", mode_of(kSrcOne, alg) | kModeTransparentBit, open, full, {}, 0});
+    cases.push_back({tag + ", two groups", mode_of(kSrcOne, alg), split, small, {}, 0});
+  }
+
+  // Store runs that fetch entry 64
+  const uint32_t store = mode_of(kSrcUcode);
+  std::vector<uint64_t> closed = padded({rep_begin(2)});
+  closed[63] = rep_end();
+  std::vector<uint64_t> inner = padded({rep_begin(0), bg_begin((1u << kSolid) | (1u << kChecker))});
+  inner[63] = bg_end();
+  const std::vector<uint64_t> transparent = padded(
+      {element(false, false, kLinear, 0, {kR0, kW1}), element(false, false, kLinear, 0, {kR1, kW0})});
+  cases.push_back({"store, depth 0", store, open, full, padded({}), 0});
+  cases.push_back({"store, repeat loop closed at entry 63", store, open, full, closed, 0});
+  cases.push_back({"store, background loop closed at entry 63", store, open, full, inner, pc_word(0, 1)});
+  cases.push_back({"store, four open frames", store, open, full,
+                   padded({bg_begin(1u << kChecker), rep_begin(0), bg_begin(1u << kSolid), rep_begin(1)}),
+                   pc_word(0, 4)});
+  cases.push_back({"store, two groups", store, split, small, padded({element(false, false, kLinear, 0, {kW0})}), 0});
+  cases.push_back({"store, transparent", store | kModeTransparentBit, open, full, transparent, 0});
+
+  uint64_t cycles = 0;
+  for (const RangeCase& item : cases) {
+    cycles += run_bound(predict(*h, make_config(*h, item.mode, item.sel, item.program, item.budget)));
+  }
+  arm(*h, case_bound(2 * cycles + 4000 * cases.size()));
+
+  // Each case after a run that leaves PC at a nonzero entry and depth, then
+  // again straight after its own error
+  for (const RangeCase& item : cases) {
+    run_range_case(*h, count, item, true);
+    run_range_case(*h, count, item, false);
+  }
+
+  // The built-in set ignores MODE.alg, so a reserved value there runs the set
+  const RunConfig set = make_config(*h, mode_of(kSrcSet, 5), open);
+  const RunOutcome want = predict(*h, set);
+  arm(*h, case_bound(run_bound(want)));
+  const uint64_t start = start_run(*h, set.mode, open);
+  const RunResult result = h->wait_done(2 * run_bound(want), start);
+  check(!result.timeout && (result.status & kStRunBits) == (kStReady | kStDone) && want.err_code == kErrNone,
+        "built-in set with alg 5: STATUS 0x%08x, model error code %u", result.status, want.err_code);
+  check(result.steps == want.steps, "built-in set with alg 5: STEPS %u, model %u", result.steps, want.steps);
+  expect_pc(*h, rom_span(kSrcSet, 5).end_pc, "after the built-in set with alg 5");
+}
+
 // DATA BITS ABOVE THE WIDTH
 const char* high_bits_name(Harness::HighBits mode) {
   switch (mode) {
@@ -777,6 +947,7 @@ int main(int argc, char** argv) {
       {"pc_errors", test_pc_errors},
       {"pc_groups", test_pc_groups},
       {"pc_builtin", test_pc_builtin},
+      {"pc_range", test_pc_range},
       {"high_bits_clean", test_high_clean},
       {"high_bits_fault", test_high_fault},
       {"high_bits_rom", test_high_rom},
