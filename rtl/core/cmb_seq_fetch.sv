@@ -202,7 +202,7 @@ module cmb_seq_fetch
 
   always_ff @(posedge i_clk) begin
     if (i_step && d_ready && f_valid_r) begin
-      dec_pc_r        <= f_pc_r[PC_W-1:0];  // past the program, f_err_r says so
+      dec_pc_r        <= f_err_r ? '0 : f_pc_r[PC_W-1:0];  // a range error reads PC 0
       dec_instr_r     <= rdata;
       dec_opcode_r    <= opcode;
       dec_pc_err_r    <= f_err_r;
