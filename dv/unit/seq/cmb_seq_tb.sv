@@ -325,7 +325,7 @@ module cmb_seq_tb;
   bit exp_turn[$];  // turnaround slot of a test pass, idle in any form
   err_code_e exp_err;
   int unsigned exp_steps;
-  int unsigned exp_pc;  // last instruction taken, erroring or not
+  int unsigned exp_pc;  // last instruction taken, erroring or not, 0 after a range error
   int unsigned exp_max_depth;
 
   typedef struct {
@@ -401,7 +401,9 @@ module cmb_seq_tb;
             exp_err = ERR_STEP_BUDGET;
             return;
           end
+          // pc reads 0 after a fetch past the program of any source
           if (model_pc > last_pc) begin
+            exp_pc  = 0;
             exp_err = ERR_PC_RANGE;
             return;
           end
