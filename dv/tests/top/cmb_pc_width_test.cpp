@@ -357,17 +357,23 @@ void test_pc_errors() {
 }
 
 // Two groups, each ending at END (entry 4) with two frames left on the stack.
+// Groups that the model forms for a selection expected to split in two
+std::vector<uint32_t> two_groups(Harness& h, uint32_t sel, uint32_t budget) {
+  std::vector<InstShape> shapes;
+  for (int i = 0; i < h.num_inst(); ++i) shapes.push_back(h.shape(i));
+  uint32_t overweight = 0;
+  const std::vector<uint32_t> groups = RefModel::form_groups(shapes, sel, budget, &overweight);
+  check(groups.size() == 2, "INST_SEL 0x%x with budget %u forms %zu groups, expected 2", sel, budget, groups.size());
+  return groups;
+}
+
 // The run ends with the depth at which the second group's END was executed.
 void test_pc_groups() {
   auto h = make_harness(404, case_bound(0));
   const uint32_t p = kLongPause;
   const uint32_t sel = 0x88;
   const uint32_t budget = 5;
-  std::vector<InstShape> shapes;
-  for (int i = 0; i < h->num_inst(); ++i) shapes.push_back(h->shape(i));
-  uint32_t overweight = 0;
-  const std::vector<uint32_t> groups = RefModel::form_groups(shapes, sel, budget, &overweight);
-  check(groups.size() == 2, "INST_SEL 0x%x with budget %u forms %zu groups, expected 2", sel, budget, groups.size());
+  const std::vector<uint32_t> groups = two_groups(*h, sel, budget);
 
   Program program{"frames left at END", {pause(p), rep_begin(0), bg_begin(1), pause(p), end()}, {}};
   for (size_t g = 0; g < groups.size(); ++g) {
@@ -637,12 +643,7 @@ void test_pc_range() {
   const uint32_t small = 5;
   const uint32_t full = 0xFFFF;
 
-  std::vector<InstShape> shapes;
-  for (int i = 0; i < h->num_inst(); ++i) shapes.push_back(h->shape(i));
-  uint32_t overweight = 0;
-  const std::vector<uint32_t> groups = RefModel::form_groups(shapes, split, small, &overweight);
-  check(groups.size() == 2, "INST_SEL 0x%x with budget %u forms %zu groups, expected 2", split, small,
-        groups.size());
+  two_groups(*h, split, small);
 
   std::vector<RangeCase> cases;
   for (uint32_t alg = 5; alg < 8; ++alg) {
