@@ -93,6 +93,17 @@ uint32_t crc32c(const uint8_t* bytes, size_t count) {
   return crc ^ 0xFFFFFFFF;
 }
 
+uint8_t crc8(const uint8_t* bytes, size_t count) {
+  uint8_t crc = 0;
+  for (size_t k = 0; k < count; ++k) {
+    crc ^= bytes[k];
+    for (int b = 0; b < 8; ++b) {
+      crc = static_cast<uint8_t>((crc << 1) ^ ((crc & 0x80u) ? 0x07u : 0u));
+    }
+  }
+  return crc;
+}
+
 uint32_t crc32c_words(const std::vector<uint32_t>& words) {
   std::vector<uint8_t> bytes;
   for (const uint32_t word : words) {
@@ -105,10 +116,25 @@ uint32_t crc32c_words(const std::vector<uint32_t>& words) {
 
 uint32_t segment_length(size_t records) { return static_cast<uint32_t>(4 * records + 3); }
 
+uint8_t length_check(uint32_t length) {
+  const uint8_t byte = static_cast<uint8_t>(length);
+  return crc8(&byte, 1);
+}
+
+uint32_t header_data(uint32_t length) {
+  return (kHeaderTag << 16) | (uint32_t(length_check(length)) << 8) | (length & 0xFF);
+}
+
+bool valid_header(uint32_t data) {
+  const uint32_t length = data & 0xFF;
+  return (data >> 16) == kHeaderTag && length >= kMinLength && (length - 3) % 4 == 0 &&
+         ((data >> 8) & 0xFF) == length_check(length);
+}
+
 std::vector<uint32_t> segment_data(const std::vector<Record>& records) {
   const uint32_t length = segment_length(records.size());
   std::vector<uint32_t> words;
-  words.push_back((kHeaderTag << 16) | length);
+  words.push_back(header_data(length));
   for (const Record& record : records) {
     words.push_back(record.inst);
     for (const uint32_t word : repair_words(record.repair)) words.push_back(word);
@@ -204,7 +230,9 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
   result.end = kWords;
   while (p < kWords) {
     // Image end
+    result.read.push_back(p);
     if (is_blank(raw[p])) {
+      for (uint32_t q = p + 1; q < kWords; ++q) result.read.push_back(q);
       for (uint32_t q = p; q < kWords; ++q) {
         if (!is_blank(raw[q])) return corrupt("word %u past the image end is not blank", q);
       }
@@ -222,22 +250,14 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
     // Header
     const Decoded header = decode(raw[p]);
     if (!header.ok()) return corrupt("header at %u uncorrectable", p);
+    if (!valid_header(header.data)) return corrupt("word %u is no valid header", p);
     const uint32_t length = header.data & 0xFF;
-    if ((header.data >> 16) != kHeaderTag || ((header.data >> 8) & 0xFF) != 0 ||
-        length < kMinLength || (length - 3) % 4 != 0) {
-      return corrupt("word %u is no valid header", p);
-    }
     if (p + length > kWords) return corrupt("segment at %u runs past the array", p);
     const uint32_t commit = p + length - 1;
 
-    // Interrupted segment
+    // Interrupted segment, skipped unread
+    result.read.push_back(commit);
     if (is_blank(raw[commit])) {
-      for (uint32_t q = p + 1; q + 1 < p + length; ++q) {
-        const Decoded word = decode(raw[q]);
-        if (word.ok() && word.data == kCommit) {
-          return corrupt("commit constant inside the span of the interrupted segment at %u", p);
-        }
-      }
       result.interrupted = true;
       p += length;
       continue;
@@ -246,6 +266,7 @@ LoadResult load(const Array& raw, const std::vector<InstSpares>& spares) {
     // Committed segment. Its rotation may start before a later check fails, so
     // it counts towards the cycle bound from here on.
     ++result.streamed;
+    for (uint32_t q = p + 1; q < commit; ++q) result.read.push_back(q);
     const Decoded commit_word = decode(raw[commit]);
     if (!commit_word.ok() || commit_word.data != kCommit)
       return corrupt("bad commit word at %u", commit);

@@ -43,6 +43,7 @@ bool is_void(uint64_t raw);   // at most one bit clear
 
 // CRC-32C, reflected, as used by iSCSI
 uint32_t crc32c(const uint8_t* bytes, size_t count);
+uint8_t crc8(const uint8_t* bytes, size_t count);  // CRC-8/SMBUS, polynomial 0x07
 uint32_t crc32c_words(const std::vector<uint32_t>& words);  // bits 7:0 of each word first
 
 // IMAGE
@@ -54,6 +55,11 @@ struct Record {
 // Data words of one segment: header, records, CRC and commit word
 std::vector<uint32_t> segment_data(const std::vector<Record>& records);
 uint32_t segment_length(size_t records);
+
+// Header bits 15:8 are the CRC-8 of the length byte
+uint8_t length_check(uint32_t length);
+uint32_t header_data(uint32_t length);
+bool valid_header(uint32_t data);  // tag, length and its check
 
 // Segments from word 0 up, every word encoded, the rest blank
 struct Image {
@@ -90,6 +96,7 @@ struct LoadResult {
   uint32_t records = 0;             // records of good segments
   uint32_t streamed = 0;            // segments whose rotation starts, checks passed or not
   std::vector<RepairWord> applied;  // per instance, the last record wins
+  std::vector<uint32_t> read;       // words the walk reads, in order, complete unless corrupt
   std::string reason;               // first failed check of a corrupt image
 
   bool corrupt() const { return image == Class::kCorrupt; }

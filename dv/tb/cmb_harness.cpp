@@ -398,6 +398,7 @@ void ApbBfm::on_edge(bool pready, uint32_t prdata, bool pslverr, uint64_t cycle)
 void FuseBfm::clear() {
   array.fill(0);
   weak.clear();
+  stuck.clear();
   stray.clear();
   read_errors.clear();
   pulses = 0;
@@ -424,7 +425,7 @@ void FuseBfm::pulse_done() {
   const uint64_t mask = uint64_t(1) << pgm_bit_;
   if (array[pgm_addr_] & mask) {
     ++redundant_pulses;
-  } else {
+  } else if (stuck.count(target) == 0) {
     auto weak_bit = weak.find(target);
     if (weak_bit != weak.end() && weak_bit->second > 1) {
       --weak_bit->second;

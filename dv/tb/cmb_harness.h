@@ -6,6 +6,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -209,9 +210,10 @@ class ApbBfm {
 // Word read: the word at o_fuse_addr is driven in the cycle in which
 // o_fuse_sense is high for the sense_cycles-th time in a row at one address, and
 // a seeded random value in every other cycle. Bit program: a pulse of exactly
-// pulse_cycles at a stable address and bit blows the bit, or counts towards a
-// weak bit. Every breach of the port rules is counted in violations. A strobe
-// or pulse that a core reset cuts short blows nothing and is not a breach.
+// pulse_cycles at a stable address and bit blows the bit, counts towards a weak
+// bit, or leaves a stuck bit at 0. Every breach of the port rules is counted in
+// violations. A strobe or pulse that a core reset cuts short blows nothing and
+// is not a breach.
 class FuseBfm {
  public:
   static constexpr int kWords = 256;
@@ -224,6 +226,7 @@ class FuseBfm {
 
   // FAULTS
   std::map<BitRef, uint32_t> weak;  // full pulses a bit needs
+  std::set<BitRef> stuck;  // bits that never blow
   std::map<BitRef, uint32_t> stray;  // a full pulse on the key also blows this bit of the word
   struct ReadError {
     uint64_t flip = 0;  // XOR on the data read

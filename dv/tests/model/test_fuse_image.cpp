@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -50,17 +51,65 @@ Record row_record(uint32_t inst, uint32_t spare, uint32_t row) {
 
 void test_crc() {
   const char* text = "123456789";
-  const uint32_t crc = crc32c(reinterpret_cast<const uint8_t*>(text), std::strlen(text));
+  const uint8_t* bytes = reinterpret_cast<const uint8_t*>(text);
+  const uint32_t crc = crc32c(bytes, std::strlen(text));
   char line[80];
   std::snprintf(line, sizeof(line), "CRC-32C of \"123456789\" 0x%08X, expected 0xE3069283", crc);
   check(crc == 0xE3069283, line);
+  const uint8_t check8 = crc8(bytes, std::strlen(text));
+  std::snprintf(line, sizeof(line), "CRC-8 of \"123456789\" 0x%02X, expected 0xF4", check8);
+  check(check8 == 0xF4, line);
+  check(length_check(7) == 0x15 && header_data(7) == 0xC5B01507, "length check of L = 7");
+}
+
+// Valid headers lie at least six bits apart, so one to four flips in a valid
+// header never decode to another valid header
+void test_header_distance() {
+  std::vector<uint32_t> lengths;
+  for (uint32_t length = kMinLength; length <= 255; length += 4) lengths.push_back(length);
+  int closest = kWordBits;
+  for (size_t a = 0; a < lengths.size(); ++a) {
+    check(valid_header(header_data(lengths[a])), "header of L = " + std::to_string(lengths[a]));
+    for (size_t b = 0; b < a; ++b) {
+      const uint64_t diff = encode(header_data(lengths[a])) ^ encode(header_data(lengths[b]));
+      closest = std::min(closest, __builtin_popcountll(diff));
+    }
+  }
+  check(closest >= 6, "two valid headers " + std::to_string(closest) + " bits apart");
+  for (uint32_t length = 0; length < 256; ++length) {
+    const bool legal = length >= kMinLength && (length - 3) % 4 == 0;
+    check(valid_header(header_data(length)) == legal, "length " + std::to_string(length));
+  }
+
+  uint64_t patterns = 0;
+  int other = 0;
+  for (const uint32_t length : lengths) {
+    const uint32_t header = header_data(length);
+    const uint64_t word = encode(header);
+    const std::function<void(int, int, uint64_t)> flip = [&](int from, int left, uint64_t mask) {
+      for (int bit = from; bit < kWordBits; ++bit) {
+        const uint64_t flips = mask | (uint64_t(1) << bit);
+        const Decoded decoded = decode(word ^ flips);
+        ++patterns;
+        if (decoded.ok() && decoded.data != header && valid_header(decoded.data)) {
+          if (++other <= 4) check(false, "L = " + std::to_string(length) + " with flips " +
+                                             hex_word(flips) + " decodes to another header");
+        }
+        if (left > 1) flip(bit + 1, left - 1, flips);
+      }
+    };
+    flip(0, 4, 0);
+  }
+  check(patterns == 63ull * (39 + 741 + 9139 + 82251), "patterns " + std::to_string(patterns));
+  std::printf("  %llu flip patterns over %zu headers, %d decode to another valid header\n",
+              static_cast<unsigned long long>(patterns), lengths.size(), other);
 }
 
 void test_worked_example() {
   Image image;
   image.append({column_record(3, 5)});
-  const uint64_t expected[] = {0x56C5B00007ull, 0x0C00000003ull, 0x0000000000ull, 0x0000000000ull,
-                               0x4F00105000ull, 0x31F2445D70ull, 0x05F3CF3CF3ull};
+  const uint64_t expected[] = {0x49C5B01507ull, 0x0C00000003ull, 0x0000000000ull, 0x0000000000ull,
+                               0x4F00105000ull, 0x7216A92D02ull, 0x05F3CF3CF3ull};
   for (int k = 0; k < 7; ++k) {
     check(image.raw[k] == expected[k], "word " + std::to_string(k) + " " + hex_word(image.raw[k]) +
                                            " expected " + hex_word(expected[k]));
@@ -213,6 +262,51 @@ void test_load_rules() {
         "last record wins");
 }
 
+// A cut segment is skipped unread whatever its body holds
+void test_interrupted_body() {
+  Image base;
+  base.append({row_record(1, 0, 0x00123)});
+  const uint32_t p = base.end;
+  base.append_interrupted({column_record(4, 7), row_record(5, 3, 0x2F)}, 1);
+  const uint32_t length = segment_length(2);
+  const std::vector<uint64_t> fills = {encode(kCommit), encode(kCommit) ^ 0x3, kWordMask, 0x3,
+                                       encode(header_data(7)), uint64_t(1) << 38};
+  for (size_t f = 0; f < fills.size(); ++f) {
+    Array raw = base.raw;
+    for (uint32_t q = p + 1; q + 1 < p + length; ++q) raw[q] = fills[f];
+    const LoadResult result = load(raw, kSpares);
+    check(result.image == LoadResult::Class::kGood && result.interrupted && result.segments == 1 &&
+              result.end == p + length && result.applied[1] == row_record(1, 0, 0x00123).repair,
+          "body fill " + hex_word(fills[f]) + ": " + result.reason);
+    std::vector<uint32_t> expected;
+    for (uint32_t q = 0; q < kWords; ++q) {
+      if (q <= p || q >= p + length - 1) expected.push_back(q);
+    }
+    std::vector<uint32_t> read = result.read;
+    std::sort(read.begin(), read.end());
+    check(read == expected, "body fill " + hex_word(fills[f]) + ": " +
+                                std::to_string(result.read.size()) + " words read, expected " +
+                                std::to_string(expected.size()));
+  }
+
+  // Record word 1 equal to the commit constant, CRC word short of one bit
+  Record record;
+  record.inst = 0;
+  record.repair.rows[0] = {true, 0x33CF3};
+  record.repair.rows[1] = {true, 0x01E79};
+  record.repair.cols[0] = {true, 7};
+  const std::vector<uint32_t> data = segment_data({record});
+  check(data[2] == kCommit, "record word 1 is not the commit constant");
+  Array raw{};
+  for (uint32_t q = 0; q < 5; ++q) raw[q] = encode(data[q]);
+  raw[5] = encode(data[5]) & (encode(data[5]) - 1);
+  const LoadResult result = load(raw, kSpares);
+  check(result.image == LoadResult::Class::kGood && result.interrupted && result.segments == 0 &&
+            result.end == 7 && result.fuse_image_reg() == 7 && result.read.size() == 251 &&
+            result.applied == std::vector<RepairWord>(kSpares.size()),
+        "failed CRC word after a record word equal to the commit constant: " + result.reason);
+}
+
 // Records of one segment ascend strictly, across segments any order is fine
 void test_record_order() {
   Image ascending;
@@ -295,12 +389,14 @@ void test_cycle_bounds() {
 int main() {
   const std::vector<std::pair<std::string, std::function<void()>>> tests = {
       {"crc_check_value", test_crc},
+      {"header_distance", test_header_distance},
       {"worked_example", test_worked_example},
       {"hsiao_columns", test_columns},
       {"single_errors", test_single_errors},
       {"multiple_errors", test_multiple_errors},
       {"word_classes", test_classes},
       {"load_rules", test_load_rules},
+      {"interrupted_body", test_interrupted_body},
       {"record_order", test_record_order},
       {"chain_words", test_chain_words},
       {"cycle_bounds", test_cycle_bounds},

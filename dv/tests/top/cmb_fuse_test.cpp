@@ -2,7 +2,9 @@
 #include <array>
 #include <cstdio>
 #include <functional>
+#include <iterator>
 #include <memory>
+#include <optional>
 #include <set>
 #include <string>
 #include <vector>
@@ -51,6 +53,7 @@ class Bench {
     // Start from reset with the macro model at the reset timing
     harness.clock(4);
     fuse().clear();
+    fuse().log_reads = true;
     fuse().sense_cycles = kFuseSenseReset;
     fuse().pulse_cycles = kFusePulseReset;
     harness.reset_all();
@@ -71,6 +74,7 @@ class Bench {
   uint64_t longest_load = 0;             // busy cycles of the longest LOAD
   std::vector<uint64_t> repair_changes;  // cycles in which any o_mem_repair changed
   size_t release_changes = 0;            // entries of repair_changes at the last i_por_n release
+  std::optional<size_t> read_from;       // read log entry at which the load to check began
 
   FuseBfm& fuse() { return h->fuse(); }
 
@@ -110,6 +114,7 @@ class Bench {
 
   // i_por_n pulse, the power-on load runs at the reset timing
   void power_cycle(bool wait = true) {
+    read_from = fuse().read_log.size();
     h->set_por_n(false);
     h->clock(3);
     bool cleared = !h->repair_valid();
@@ -137,6 +142,7 @@ class Bench {
   uint64_t timed_load() {
     wr(kIrqStatus, kIrqFuse);
     wr(kIrqEn, kIrqFuse);
+    read_from = fuse().read_log.size();
     const size_t index = h->apb().post({true, kFuseCmd, kCmdLoad});
     h->apb().wait_idle();
     const ApbBfm::Transfer write = h->apb().results()[index];
@@ -193,6 +199,8 @@ class Bench {
     } else {
       note("%s: 16 attempts read back as %u in the 4-bit field", text, attempts_of(status));
     }
+    if (read_from && !corrupt) check_reads(model, *read_from, label);
+    read_from.reset();
 
     // Applied repair
     const std::vector<RepairWord> now = applied();
@@ -220,6 +228,28 @@ class Bench {
           text, chain, good ? kChainValid : 0u);
     check_irq(label);
     check_port(label);
+  }
+
+  // The one attempt of a blank or good image senses the words of the walk once
+  // each, so the body of an interrupted segment is never sensed
+  void check_reads(const fuse::LoadResult& model, size_t from, const std::string& label) {
+    std::vector<uint32_t> sensed;
+    for (size_t k = from; k < fuse().read_log.size(); ++k) {
+      sensed.push_back(fuse().read_log[k].second);
+    }
+    std::vector<uint32_t> expected = model.read;
+    std::sort(sensed.begin(), sensed.end());
+    std::sort(expected.begin(), expected.end());
+    if (sensed == expected) return;
+    std::vector<uint32_t> extra;
+    std::vector<uint32_t> missing;
+    std::set_difference(sensed.begin(), sensed.end(), expected.begin(), expected.end(),
+                        std::back_inserter(extra));
+    std::set_difference(expected.begin(), expected.end(), sensed.begin(), sensed.end(),
+                        std::back_inserter(missing));
+    check(false, "%s: %zu words sensed, expected %zu, first extra %d, first missing %d",
+          label.c_str(), sensed.size(), expected.size(), extra.empty() ? -1 : int(extra[0]),
+          missing.empty() ? -1 : int(missing[0]));
   }
 
   // IRQ_STATUS.fuse set by the end of a command or load, cleared by writing 1
@@ -495,6 +525,18 @@ void test_macro_model() {
     check(value == (bfm.array[10] ^ (read == 0 ? 0x100 : 0)), "read error on read %d", read + 1);
   }
   expect(0, "weak, stray and read error");
+
+  // Stuck bit
+  bfm.stuck.insert({11, 4});
+  const uint64_t pulses = bfm.pulses;
+  for (int pulse = 0; pulse < 3; ++pulse) {
+    edge(11, false, true, 4, false);
+    edge(11, false, true, 4, false);
+    idle(1);
+  }
+  check(bfm.array[11] == 0 && bfm.pulses == pulses + 3 && bfm.redundant_pulses == 1,
+        "stuck bit: word %llx after three pulses", static_cast<unsigned long long>(bfm.array[11]));
+  expect(0, "stuck bit");
 }
 
 void test_por_blank() {
@@ -673,7 +715,8 @@ void test_header_cases() {
   bench.timing(2, 2, 2);
   int tried = 0;
 
-  // SR-4: two segments of length 7, the second read as length 15
+  // SR-4: two segments of length 7, the second with the codeword of length 15,
+  // whose length check no longer matches
   TestImage sr4;
   sr4.segments = {{{3, RepairWord()}}, {{3, RepairWord()}}};
   sr4.segments[0][0].repair.cols[0] = {true, 1};
@@ -686,6 +729,7 @@ void test_header_cases() {
   check(fuse::decode(length15[7]).kind == fuse::Decoded::Kind::kClean &&
             (fuse::decode(length15[7]).data & 0xFF) == 15,
         "SR-4 flips do not form the header of length 15");
+  check(fuse::load(length15, bench.spares).corrupt(), "model: SR-4 image not corrupt");
   bench.load_and_check(length15, "SR-4, four flips");
   bench.power_on_and_check(length15, "SR-4, four flips, power-on");
   bench.timing(2, 2, 2);
@@ -697,14 +741,16 @@ void test_header_cases() {
     ++tried;
   }
 
-  // Length flips that run past the array or land on another commit word
+  // Length flips that would run past the array or land on another commit word
   uint64_t rng = 0x5A4;
   const TestImage five = random_image(*bench.h, 5, 0xF1FE);
   for (int bit = 0; bit < 8; ++bit) {
     for (const uint32_t start : five.image.starts) {
-      bench.load_and_check(
-          flipped(five.image.raw, start, codeword_flips(bit)),
-          "length bit " + std::to_string(bit) + " of the header at " + std::to_string(start));
+      const fuse::Array array = flipped(five.image.raw, start, codeword_flips(bit));
+      const std::string label =
+          "length bit " + std::to_string(bit) + " of the header at " + std::to_string(start);
+      check(fuse::load(array, bench.spares).corrupt(), "model: %s not corrupt", label.c_str());
+      bench.load_and_check(array, label);
       ++tried;
     }
   }
@@ -811,10 +857,13 @@ void test_void_interrupted() {
     ++tried;
   }
 
-  // A commit constant inside an interrupted span makes the image corrupt
+  // A commit constant inside an interrupted span is not read either
   fuse::Array commit_inside = test.image.raw;
   commit_inside[skipped + 2] = fuse::encode(fuse::kCommit);
-  bench.load_and_check(commit_inside, "commit constant inside the interrupted segment");
+  const fuse::LoadResult inside =
+      bench.load_and_check(commit_inside, "commit constant inside the interrupted segment");
+  check(!inside.corrupt() && inside.interrupted && inside.applied == model.applied,
+        "model: commit constant inside the interrupted segment");
   ++tried;
 
   // Void words only, and void words ahead of a blank tail
@@ -957,7 +1006,6 @@ void test_resets_during_load() {
   const TestImage test = random_image(*bench.h, 3, 0x5E1);
   const fuse::LoadResult model = fuse::load(test.image.raw, bench.spares);
   bench.fuse().array = test.image.raw;
-  bench.fuse().log_reads = true;
 
   const std::vector<std::string> sequences = {"r", "p", "rp", "pr", "rprp", "rr"};
   for (const std::string& sequence : sequences) {
@@ -991,6 +1039,7 @@ void test_resets_during_load() {
       read.insert(bench.fuse().read_log[k].second);
     check(read.size() == fuse::kWords, "%s: last load read %zu distinct words", sequence.c_str(),
           read.size());
+    bench.read_from = last_restart;
     bench.check_load(model, {}, false, true, changes, "power-on with resets " + sequence);
   }
 }
@@ -1633,6 +1682,428 @@ void test_program_void_append() {
   bench.check_port("void append");
 }
 
+// CUT SEGMENTS THAT HOLD THE COMMIT CONSTANT
+// Spare rows 0 and 1 of instance 0 at {bank 3, row 0x3CF3} and {bank 0, row
+// 0x1E79} give repair word bits 31:0 of 0xF3CF3CF3, the commit constant. The
+// chain keeps the bank and row bits above the instance's own.
+RepairWord commit_seed() {
+  RepairWord word;
+  word.rows[0] = {true, (3u << 16) | 0x3CF3};
+  word.rows[1] = {true, 0x1E79};
+  return word;
+}
+
+const Fault kCommitCell{0, 0, 100, 1, 7};  // word 401, stuck at 1 in bit 7
+
+// The seed plus the spare column on bit 7, what March C- finds
+RepairWord commit_record_word() {
+  RepairWord word = commit_seed();
+  word.cols[0] = {true, 7};
+  return word;
+}
+
+// FUSE_STATUS after a load that skips an interrupted segment: result ok, one
+// attempt, applied and interrupted
+constexpr uint32_t kCutLoadStatus = (kResOk << 12) | (1u << 8) | kFsApplied | kFsInterrupted;
+
+uint32_t image_reg(uint32_t end, uint32_t segments, uint32_t records) {
+  return end | (segments << 16) | (records << 24);
+}
+
+// CAPTURE, the seed through the window into instance 0, REPLACE and UPDATE
+void seed_commit_rows(Bench& bench, const std::string& label) {
+  Harness& h = *bench.h;
+  check(words_of(commit_seed())[0] == fuse::kCommit, "seed bits 31:0 0x%08x",
+        words_of(commit_seed())[0]);
+  chain_run(h, kCapture, label + ", CAPTURE");
+  chain_replace(h, 0, commit_seed());
+  chain_run(h, kChainUpdate, label + ", UPDATE");
+  check(bench.applied()[0] == commit_seed(), "%s: applied word of instance 0 %s", label.c_str(),
+        repair_text(bench.applied()[0]).c_str());
+}
+
+// March C- on instance 0 alone: the seeded rows are taken, so the spare column
+// takes the cell and the merged word keeps bits 31:0
+std::vector<fuse::Record> analyze_commit_cell(Bench& bench, const std::string& label) {
+  const std::vector<fuse::Record> records =
+      analyze_and_check(bench, {kCommitCell}, 1u << 0, label);
+  check(bench.verdict(0) == 1, "%s: verdict of instance 0 is %u, expected repairable",
+        label.c_str(), bench.verdict(0));
+  const bool one = records.size() == 1 && records[0].inst == 0;
+  check(one && records[0].repair == commit_record_word() &&
+            words_of(records[0].repair)[0] == fuse::kCommit,
+        "%s: record of instance 0 is not the seed plus spare column 0 on bit 7", label.c_str());
+  return records;
+}
+
+// PROGRAM at p with the lowest set bit of the CRC word stuck at 0 and no
+// re-pulse: header and record written, the CRC word short of that bit, the
+// commit position blank
+void program_stuck_crc(Bench& bench, uint32_t p, const std::vector<fuse::Record>& records,
+                       const std::string& label) {
+  const std::vector<uint32_t> data = fuse::segment_data(records);
+  const uint32_t crc_word = p + static_cast<uint32_t>(data.size()) - 2;
+  const uint64_t crc_code = fuse::encode(data[data.size() - 2]);
+  const uint32_t stuck = static_cast<uint32_t>(__builtin_ctzll(crc_code));
+  bench.fuse().stuck.insert({crc_word, stuck});
+  const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+  const uint64_t pulses = bench.fuse().pulses;
+  uint32_t status = 0;
+  check(bench.command(kCmdProgram, &status), "%s: PROGRAM refused", label.c_str());
+  const uint32_t expected = load_fields | (kResVerify << 12);
+  check(status == expected, "%s: FUSE_STATUS 0x%04x after PROGRAM, expected 0x%04x (verify failed)",
+        label.c_str(), status, expected);
+  const uint32_t bits = ones_in(std::vector<uint32_t>(data.begin(), data.end() - 1));
+  check(bench.fuse().pulses - pulses == bits, "%s: %llu pulses, expected %u", label.c_str(),
+        static_cast<unsigned long long>(bench.fuse().pulses - pulses), bits);
+  for (size_t k = 0; k + 2 < data.size(); ++k) {
+    const uint64_t raw = bench.fuse().array[p + k];
+    check(raw == fuse::encode(data[k]), "%s: word %zu is %s, expected %s", label.c_str(), p + k,
+          fuse::hex_word(raw).c_str(), fuse::hex_word(fuse::encode(data[k])).c_str());
+  }
+  const fuse::Decoded record_word = fuse::decode(bench.fuse().array[p + 2]);
+  check(record_word.ok() && record_word.data == fuse::kCommit,
+        "%s: record word 1 at %u does not decode to the commit constant", label.c_str(), p + 2);
+  const uint64_t short_code = crc_code & ~(uint64_t(1) << stuck);
+  check(bench.fuse().array[crc_word] == short_code, "%s: CRC word %s, expected %s", label.c_str(),
+        fuse::hex_word(bench.fuse().array[crc_word]).c_str(), fuse::hex_word(short_code).c_str());
+  check(bench.fuse().array[crc_word + 1] == 0, "%s: commit position %u is %s", label.c_str(),
+        crc_word + 1, fuse::hex_word(bench.fuse().array[crc_word + 1]).c_str());
+  check(bench.rd(kChainStatus) == (kChainValid | kChainCaptured),
+        "%s: CHAIN_STATUS 0x%x after PROGRAM", label.c_str(), bench.rd(kChainStatus));
+  bench.check_irq(label);
+  bench.check_port(label);
+}
+
+// LOAD that skips the cut segment: the model's outcome and the figures the
+// specification gives for it
+fuse::LoadResult load_past_cut(Bench& bench, uint32_t image,
+                               const std::vector<RepairWord>& applied, const std::string& label) {
+  const fuse::LoadResult model = bench.load_and_check(bench.fuse().array, label);
+  check(!model.corrupt() && model.interrupted && model.applied == applied &&
+            model.fuse_image_reg() == image,
+        "%s: model %s", label.c_str(), model.corrupt() ? model.reason.c_str() : "differs");
+  const uint32_t status = bench.rd(kFuseStatus);
+  check(status == kCutLoadStatus, "%s: FUSE_STATUS 0x%04x, expected 0x%04x", label.c_str(), status,
+        kCutLoadStatus);
+  check(bench.rd(kFuseImage) == image, "%s: FUSE_IMAGE 0x%08x, expected 0x%08x", label.c_str(),
+        bench.rd(kFuseImage), image);
+  check(bench.applied() == applied && bench.h->repair_valid(),
+        "%s: applied repair differs or o_repair_valid low", label.c_str());
+  return model;
+}
+
+// Power-on load of the same image: as LOAD, and the result field reads 0
+void power_on_past_cut(Bench& bench, uint32_t image, const std::vector<RepairWord>& applied,
+                       const std::string& label) {
+  bench.power_on_and_check(bench.fuse().array, label);
+  const uint32_t status = bench.rd(kFuseStatus);
+  const uint32_t expected = kCutLoadStatus & ~(0x7u << 12);
+  check(status == expected, "%s: FUSE_STATUS 0x%04x, expected 0x%04x", label.c_str(), status,
+        expected);
+  check(bench.rd(kFuseImage) == image, "%s: FUSE_IMAGE 0x%08x, expected 0x%08x", label.c_str(),
+        bench.rd(kFuseImage), image);
+  check(bench.applied() == applied && bench.h->repair_valid(),
+        "%s: applied repair differs or o_repair_valid low", label.c_str());
+}
+
+// RECOVER on a good image writes nothing
+void recover_nothing(Bench& bench, uint32_t image, const std::string& label) {
+  const fuse::Array before = bench.fuse().array;
+  const uint64_t pulses = bench.fuse().pulses;
+  const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+  uint32_t status = 0;
+  check(bench.recover(&status), "%s: RECOVER refused", label.c_str());
+  const uint32_t expected = load_fields | (kResNothing << 12);
+  check(status == expected, "%s: FUSE_STATUS 0x%04x after RECOVER, expected 0x%04x", label.c_str(),
+        status, expected);
+  check(bench.fuse().array == before && bench.fuse().pulses == pulses, "%s: RECOVER wrote",
+        label.c_str());
+  check(bench.rd(kFuseImage) == image, "%s: FUSE_IMAGE 0x%08x after RECOVER, expected 0x%08x",
+        label.c_str(), bench.rd(kFuseImage), image);
+  bench.check_irq(label);
+}
+
+// PROGRAM with nothing in the way, checked word by word
+void program_ok(Bench& bench, uint32_t start, const std::vector<fuse::Record>& records,
+                uint32_t scanned_image, const std::string& label) {
+  const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+  uint32_t status = 0;
+  check(bench.command(kCmdProgram, &status), "%s: PROGRAM refused", label.c_str());
+  check(status == (load_fields | (kResOk << 12)), "%s: FUSE_STATUS 0x%04x after PROGRAM",
+        label.c_str(), status);
+  check(bench.rd(kFuseImage) == scanned_image, "%s: FUSE_IMAGE 0x%08x, expected 0x%08x",
+        label.c_str(), bench.rd(kFuseImage), scanned_image);
+  check_segment(bench, start, records, label);
+  bench.check_irq(label);
+  bench.check_port(label);
+}
+
+// The CRC word fails verify after a record word equal to the commit constant
+void test_failed_append_commit_record() {
+  Bench bench(30, 4000000);
+  Harness& h = *bench.h;
+  bench.timing(2, 2, 0);
+  bench.check_irq("power-on load");
+  seed_commit_rows(bench, "seed");
+  add_fault(h, kCommitCell);
+  const std::vector<fuse::Record> records = analyze_commit_cell(bench, "stuck cell");
+  program_stuck_crc(bench, 0, records, "PROGRAM with a stuck CRC bit");
+  check(bench.rd(kFuseImage) == 0, "FUSE_IMAGE 0x%08x after the scan of a blank array",
+        bench.rd(kFuseImage));
+
+  const std::vector<RepairWord> zero(h.num_inst());
+  load_past_cut(bench, image_reg(7, 0, 0), zero, "LOAD after the failed PROGRAM");
+  power_on_past_cut(bench, image_reg(7, 0, 0), zero, "power-on after the failed PROGRAM");
+  bench.timing(2, 2, 0);
+  recover_nothing(bench, image_reg(7, 0, 0), "RECOVER after the failed PROGRAM");
+  bench.check_port("failed PROGRAM");
+}
+
+// The same failure appended to a good segment: the earlier segment stays
+// applied, RECOVER has nothing to do and a later PROGRAM appends after the cut
+void test_failed_append_after_good() {
+  Bench bench(31, 6000000);
+  Harness& h = *bench.h;
+  bench.timing(2, 2, 0);
+  bench.check_irq("power-on load");
+  const Fault other{6, 1, 5, 3, 9};
+  add_fault(h, other);
+  const std::vector<fuse::Record> earlier =
+      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
+  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const uint32_t p = fuse::segment_length(earlier.size());
+
+  seed_commit_rows(bench, "seed");
+  add_fault(h, kCommitCell);
+  const std::vector<fuse::Record> records = analyze_commit_cell(bench, "stuck cell");
+  program_stuck_crc(bench, p, records, "PROGRAM with a stuck CRC bit");
+  const uint32_t count = static_cast<uint32_t>(earlier.size());
+  check(bench.rd(kFuseImage) == image_reg(p, 1, count), "FUSE_IMAGE 0x%08x after the scan",
+        bench.rd(kFuseImage));
+
+  const uint32_t cut_image = image_reg(p + 7, 1, count);
+  const std::vector<RepairWord> kept = fuse::merge({earlier}, bench.spares);
+  load_past_cut(bench, cut_image, kept, "LOAD after the failed append");
+  power_on_past_cut(bench, cut_image, kept, "power-on after the failed append");
+  bench.timing(2, 2, 0);
+  recover_nothing(bench, cut_image, "RECOVER after the failed append");
+
+  seed_commit_rows(bench, "seed again");
+  const std::vector<fuse::Record> later = analyze_commit_cell(bench, "stuck cell again");
+  program_ok(bench, p + 7, later, cut_image, "PROGRAM after the cut segment");
+  const std::vector<RepairWord> both = fuse::merge({earlier, later}, bench.spares);
+  load_past_cut(bench, image_reg(p + 14, 2, count + 1), both, "LOAD after the later PROGRAM");
+  power_on_past_cut(bench, image_reg(p + 14, 2, count + 1), both,
+                    "power-on after the later PROGRAM");
+  bench.check_port("failed append after a good segment");
+}
+
+// Raw images with a cut segment whose body holds the commit constant, void,
+// uncorrectable or blank words. The body is never sensed.
+void test_cut_segment_body() {
+  Bench bench(16, 6000000);
+  Harness& h = *bench.h;
+  bench.timing(1, 2, 0);
+  uint64_t rng = 0xC0B0;
+  const std::vector<fuse::Record> first = random_segment(h, rng);
+  const std::vector<fuse::Record> last = random_segment(h, rng);
+  const std::vector<uint32_t> cut_data = fuse::segment_data({{0, commit_record_word()}});
+  const uint64_t commit_code = fuse::encode(fuse::kCommit);
+
+  struct Variant {
+    std::string name;
+    bool cut_first;  // the cut segment at word 0, the good segment after it
+    bool void_after;  // a void word between the cut segment and the last segment
+    uint32_t records;
+    std::function<uint64_t(uint32_t, uint32_t)> body;  // word k of L
+  };
+  const auto written = [&](uint32_t k, uint32_t length) {
+    return k + 2 == length ? commit_code : fuse::encode(cut_data[k]);
+  };
+  const std::vector<Variant> variants = {
+      {"CRC word decodes to the commit constant", false, false, 1, written},
+      {"CRC word decodes to the commit constant, cut segment first", true, false, 1, written},
+      {"CRC word decodes to the commit constant, void word after", false, true, 1, written},
+      {"every body word the commit constant", false, false, 1,
+       [&](uint32_t, uint32_t) { return commit_code; }},
+      {"commit constant with one flip", false, false, 2,
+       [&](uint32_t k, uint32_t) { return commit_code ^ (uint64_t(1) << (k % 39)); }},
+      {"uncorrectable body", false, false, 2,
+       [&](uint32_t k, uint32_t) { return commit_code ^ (uint64_t(3) << (k % 30)); }},
+      {"void body", false, false, 1, [&](uint32_t, uint32_t) { return fuse::kWordMask; }},
+      {"blank body", false, false, 3, [&](uint32_t, uint32_t) { return uint64_t(0); }},
+      {"valid headers in the body", false, false, 2,
+       [&](uint32_t, uint32_t) { return fuse::encode(fuse::header_data(7)); }},
+  };
+
+  int tried = 0;
+  for (const Variant& v : variants) {
+    const uint32_t length = fuse::segment_length(v.records);
+    fuse::Image image;
+    if (!v.cut_first) image.append(first);
+    const uint32_t p = image.end;
+    image.raw[p] = fuse::encode(fuse::header_data(length));
+    for (uint32_t k = 1; k + 1 < length; ++k) image.raw[p + k] = v.body(k, length);
+    image.end += length;
+    if (v.void_after) image.append_void();
+    image.append(v.cut_first ? first : last);
+
+    std::vector<std::vector<fuse::Record>> good = {first};
+    if (!v.cut_first) good.push_back(last);
+    uint32_t records = 0;
+    for (const auto& segment : good) records += static_cast<uint32_t>(segment.size());
+    const uint32_t expected_image =
+        image_reg(image.end, static_cast<uint32_t>(good.size()), records);
+    const std::vector<RepairWord> applied = fuse::merge(good, bench.spares);
+    const size_t mark = bench.fuse().read_log.size();
+    bench.fuse().array = image.raw;
+    const fuse::LoadResult model = bench.load_and_check(image.raw, v.name);
+    check(!model.corrupt() && model.interrupted && model.applied == applied &&
+              model.void_word == v.void_after,
+          "%s: model %s", v.name.c_str(), model.reason.c_str());
+    const uint32_t status = bench.rd(kFuseStatus);
+    const uint32_t expected = kCutLoadStatus | (v.void_after ? kFsVoid : 0u);
+    check(status == expected, "%s: FUSE_STATUS 0x%04x, expected 0x%04x", v.name.c_str(), status,
+          expected);
+    check(bench.rd(kFuseImage) == expected_image, "%s: FUSE_IMAGE 0x%08x, expected 0x%08x",
+          v.name.c_str(), bench.rd(kFuseImage), expected_image);
+    check(bench.applied() == applied, "%s: applied repair", v.name.c_str());
+    uint32_t body_reads = 0;
+    for (size_t k = mark; k < bench.fuse().read_log.size(); ++k) {
+      const uint32_t w = bench.fuse().read_log[k].second;
+      body_reads += w > p && w + 1 < p + length;
+    }
+    check(body_reads == 0, "%s: %u words of the cut segment body sensed", v.name.c_str(),
+          body_reads);
+    ++tried;
+    if (current->failures > 20) return;
+  }
+
+  // Power-on of the first image, then PROGRAM appends after its last segment
+  fuse::Image image;
+  image.append(first);
+  const uint32_t p = image.end;
+  for (uint32_t k = 0; k < 7; ++k) image.raw[p + k] = k == 6 ? 0 : written(k, 7);
+  image.end += 7;
+  bench.fuse().array = image.raw;
+  const std::vector<RepairWord> kept = fuse::merge({first}, bench.spares);
+  power_on_past_cut(bench, image_reg(p + 7, 1, static_cast<uint32_t>(first.size())), kept,
+                    "power-on, CRC word decodes to the commit constant");
+  bench.timing(1, 2, 0);
+  const Fault other{6, 1, 5, 3, 9};
+  add_fault(h, other);
+  const std::vector<fuse::Record> appended =
+      analyze_and_check(bench, {other}, 1u << 6, "append after the cut segment");
+  program_ok(bench, p + 7, appended, image_reg(p + 7, 1, static_cast<uint32_t>(first.size())),
+             "PROGRAM after the cut segment");
+  const uint32_t total = static_cast<uint32_t>(first.size() + appended.size());
+  load_past_cut(bench, image_reg(p + 7 + fuse::segment_length(appended.size()), 2, total),
+                fuse::merge({first, appended}, bench.spares), "LOAD of the appended image");
+  tried += 2;
+  note("%d images tried", tried);
+}
+
+// A core reset or power cut in mid-PROGRAM once record word 1, equal to the
+// commit constant, has been written: the next load skips the segment
+void test_program_cut_after_commit_record() {
+  Bench bench(32, 8000000);
+  Harness& h = *bench.h;
+  add_fault(h, kCommitCell);
+  const std::vector<uint32_t> data = fuse::segment_data({{0, commit_record_word()}});
+  std::vector<uint32_t> written(data.size() + 1, 0);  // pulses once words 0 to k - 1 are done
+  for (size_t k = 0; k < data.size(); ++k) written[k + 1] = written[k] + ones_in({data[k]});
+  const uint32_t crc_half = written[5] + (written[6] - written[5]) / 2;
+  struct Cut {
+    const char* where;
+    uint32_t pulses;
+    bool power;
+  };
+  const std::vector<Cut> cuts = {
+      {"core reset after record word 1", written[3], false},
+      {"core reset after record word 2", written[4], false},
+      {"core reset after record word 3", written[5], false},
+      {"core reset in the CRC word", crc_half, false},
+      {"core reset after the CRC word", written[6], false},
+      {"power cut after record word 1", written[3], true},
+      {"power cut after the CRC word", written[6], true},
+  };
+  const std::vector<RepairWord> zero(h.num_inst());
+
+  for (size_t n = 0; n < cuts.size(); ++n) {
+    const Cut& cut = cuts[n];
+    const std::string label = cut.where;
+    bench.fuse().array = fuse::Array{};
+    bench.timing(2, 2, 0);
+    seed_commit_rows(bench, label + ", seed");
+    const std::vector<fuse::Record> records = analyze_commit_cell(bench, label + ", stuck cell");
+    const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+    bench.fuse().pulses = 0;
+    check(!bench.refused(kFuseCmd, kCmdProgram), "%s: PROGRAM refused", label.c_str());
+    check(h.run_until([&] { return bench.fuse().pulses >= cut.pulses; }, 400000),
+          "%s: %u pulses not reached", label.c_str(), cut.pulses);
+    if (cut.power) {
+      h.set_por_n(false);
+    } else {
+      h.set_rst_n(false);
+    }
+    h.clock(3);
+    const fuse::Array left = bench.fuse().array;
+    for (size_t k = 0; k < 3; ++k) {
+      check(left[k] == fuse::encode(data[k]), "%s: word %zu is %s", label.c_str(), k,
+            fuse::hex_word(left[k]).c_str());
+    }
+    check(left[6] == 0, "%s: commit position written", label.c_str());
+
+    if (cut.power) {
+      bench.reset_timing();
+      h.clock(2);
+      bench.read_from = bench.fuse().read_log.size();
+      h.set_por_n(true);
+      const size_t changes = bench.repair_changes.size();
+      bench.wait_idle();
+      bench.check_load(fuse::load(left, bench.spares), {}, false, true, changes, label);
+      const uint32_t status = bench.rd(kFuseStatus);
+      const uint32_t expected = kCutLoadStatus & ~(0x7u << 12);
+      check(status == expected, "%s: FUSE_STATUS 0x%04x after the power-on load, expected 0x%04x",
+            label.c_str(), status, expected);
+      check(bench.rd(kFuseImage) == image_reg(7, 0, 0) && bench.applied() == zero &&
+                h.repair_valid(),
+            "%s: FUSE_IMAGE 0x%08x, applied repair or o_repair_valid after the power-on load",
+            label.c_str(), bench.rd(kFuseImage));
+      bench.timing(2, 2, 0);
+    } else {
+      h.clock(2);
+      h.set_rst_n(true);
+      h.clock(4);
+      const uint32_t status = bench.rd(kFuseStatus);
+      check(status == load_fields && bench.rd(kFuseImage) == 0,
+            "%s: FUSE_STATUS 0x%04x, expected 0x%04x, and FUSE_IMAGE 0x%08x, expected the scan of "
+            "the blank array, after the core reset",
+            label.c_str(), status, load_fields, bench.rd(kFuseImage));
+      check(bench.rd(kIrqStatus) == 0, "%s: IRQ_STATUS 0x%x after the core reset", label.c_str(),
+            bench.rd(kIrqStatus));
+      check(bench.applied()[0] == commit_seed() && h.repair_valid(),
+            "%s: applied repair or o_repair_valid changed by the core reset", label.c_str());
+      bench.timing(2, 2, 0);
+      load_past_cut(bench, image_reg(7, 0, 0), zero, label + ", LOAD");
+    }
+    recover_nothing(bench, image_reg(7, 0, 0), label + ", RECOVER");
+
+    // A later PROGRAM appends after the cut segment
+    if (n == 0 || cut.power) {
+      seed_commit_rows(bench, label + ", seed again");
+      const std::vector<fuse::Record> later =
+          analyze_commit_cell(bench, label + ", stuck cell again");
+      program_ok(bench, 7, later, image_reg(7, 0, 0), label + ", later PROGRAM");
+      load_past_cut(bench, image_reg(14, 1, 1), fuse::merge({later}, bench.spares),
+                    label + ", LOAD after the later PROGRAM");
+    }
+    bench.check_port(label);
+    if (current->failures > 20) return;
+  }
+}
+
 // Pulses after which the block could not append again, per kind of cut
 struct CutSummary {
   bool ran = false;
@@ -1704,9 +2175,7 @@ void test_program_cut(bool power) {
     const uint64_t head = cut[p];
     const fuse::Decoded decoded = fuse::decode(head);
     const uint32_t head_length = decoded.data & 0xFF;
-    const bool header_valid = decoded.ok() && (decoded.data >> 16) == fuse::kHeaderTag &&
-                              ((decoded.data >> 8) & 0xFF) == 0 &&
-                              head_length >= fuse::kMinLength && (head_length - 3) % 4 == 0;
+    const bool header_valid = decoded.ok() && fuse::valid_header(decoded.data);
     bool tail_blank = true;
     for (uint32_t w = p + 1; w < fuse::kWords; ++w) tail_blank &= fuse::is_blank(cut[w]);
     const bool partial =
@@ -1874,6 +2343,7 @@ int main(int argc, char** argv) {
       {"core_reset_keeps_repair", test_core_reset_keeps_repair},
       {"first_access_after_reset", test_first_access_after_reset},
       {"refusals_irq", test_refusals_irq},
+      {"cut_segment_body", test_cut_segment_body},
   };
   const std::vector<Case> program_tests = {
       {"program_refused", test_program_refused},
@@ -1882,11 +2352,14 @@ int main(int argc, char** argv) {
       {"program_weak_stray", test_program_weak_stray},
       {"program_void_append", test_program_void_append},
       {"load_during_search", test_load_during_search},
+      {"failed_append_commit_record", test_failed_append_commit_record},
+      {"failed_append_after_good", test_failed_append_after_good},
   };
   const std::vector<Case> cut_tests = {
       {"program_cut_power", [] { test_program_cut(true); }},
       {"program_cut_core_reset", [] { test_program_cut(false); }},
       {"program_cut_in_pulse", test_program_cut_in_pulse},
+      {"program_cut_after_commit_record", test_program_cut_after_commit_record},
       {"program_cut_recoverable", test_program_cut_recoverable},
   };
   const std::vector<CaseGroup> groups = {
