@@ -18,6 +18,7 @@ package cmb_fuse_pkg;
   // IMAGE CONSTANTS
   localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_WORDS);
   localparam logic [FUSE_LEN_W-1:0] SEGMENT_LEN_MIN = 8'd7;
+  localparam logic [FUSE_LEN_W-1:0] LENGTH_CHECK_POLY = 8'h07;  // CRC-8/SMBUS
   localparam logic [FUSE_DATA_W-1:0] CRC_INIT = '1;  // also the final XOR
   localparam logic [FUSE_WORD_W-1:0] FUSE_ALL_ONES = '1;
 
@@ -161,6 +162,22 @@ package cmb_fuse_pkg;
     result.blank         = at_most_one(64'(raw));
     result.void_word     = at_most_one(64'(inverted));
     return result;
+  endfunction
+
+  // SEGMENT HEADER
+  // CRC-8 of the length, which keeps any two valid headers six bits apart.
+  // The loop unrolls into an XOR of at most four length bits per check bit.
+  function automatic logic [FUSE_LEN_W-1:0] length_check(input logic [FUSE_LEN_W-1:0] length);
+    logic [FUSE_LEN_W-1:0] crc;
+    crc = length;
+    for (int unsigned step = 0; step < FUSE_LEN_W; step++) begin
+      crc = (crc << 1) ^ (crc[FUSE_LEN_W-1] ? LENGTH_CHECK_POLY : '0);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [FUSE_DATA_W-1:0] fuse_header(input logic [FUSE_LEN_W-1:0] length);
+    return {FUSE_HEADER_TAG, length_check(length), length};
   endfunction
 
   // CRC-32C

@@ -150,7 +150,7 @@ module cmb_fuse_prog
   logic                   next_record;  // the word after this one starts a record
   logic                   next_crc;
 
-  assign header_data = {FUSE_HEADER_TAG, 8'h00, len_r};
+  assign header_data = fuse_header(len_r);
   assign header_word = fuse_encode(header_data);
   assign record_part = index_r[1:0] - 2'd1;
   assign next_inst = INST_W'(lowest_set(64'(remain_r)));

@@ -46,7 +46,7 @@ module cmb_fuse_walk
   } walk_state_e;
 
   // Kind of the word being read. The commit word of a segment is read right
-  // after its header, so the body is walked knowing whether it was committed.
+  // after its header, so the body is read only when it was committed.
   typedef enum logic [1:0] {
     POS_HEADER,
     POS_COMMIT,
@@ -95,8 +95,6 @@ module cmb_fuse_walk
   logic         [  FUSE_POS_W-1:0] crc_pos_nxt;
   logic         [  FUSE_LEN_W-1:0] len_r;
   logic         [  FUSE_LEN_W-1:0] len_nxt;
-  logic                            cut_r;  // commit position blank, segment skipped
-  logic                            cut_nxt;
   logic                            half_r;  // commit word partly burnt
   logic                            half_nxt;
   logic                            partial_r;  // tail after a word that RECOVER can repair
@@ -152,6 +150,7 @@ module cmb_fuse_walk
   // WORD CHECKS
   logic         [    FUSE_POS_W:0] header_sum;
   logic         [  FUSE_LEN_W-1:0] header_len;
+  logic         [ FUSE_DATA_W-1:0] header_expected;  // tag and length check of header_len
   logic                            header_ok;
   logic                            commit_ok;
   logic         [             1:0] part;
@@ -164,9 +163,9 @@ module cmb_fuse_walk
 
   assign header_len = i_rd.data[FUSE_LEN_W-1:0];
   assign header_sum = (FUSE_POS_W + 1)'(header_r) + (FUSE_POS_W + 1)'(header_len);
+  assign header_expected = fuse_header(header_len);
   assign header_ok = !i_rd.uncorrectable
-                  && (i_rd.data[31:16] == FUSE_HEADER_TAG)
-                  && (i_rd.data[15:8] == '0)
+                  && (i_rd.data == header_expected)
                   && (header_len >= SEGMENT_LEN_MIN)
                   && (header_len[1:0] == 2'b11)
                   && (header_sum <= (FUSE_POS_W + 1)'(FUSE_WORDS));
@@ -208,7 +207,6 @@ module cmb_fuse_walk
     seg_end_nxt        = seg_end_r;
     crc_pos_nxt        = crc_pos_r;
     len_nxt            = len_r;
-    cut_nxt            = cut_r;
     half_nxt           = half_r;
     partial_nxt        = partial_r;
     partial_commit_nxt = partial_commit_r;
@@ -291,16 +289,25 @@ module cmb_fuse_walk
               end
             end
 
-            // A partial commit word is walked like a good one, so that RECOVER
+            // A segment cut before its commit word is skipped unread, because
+            // its body may hold any data, the commit constant included. A
+            // partial commit word is walked like a good one, so that RECOVER
             // knows whether the rest of the segment checks out.
             POS_COMMIT: begin
-              kind_nxt = POS_BODY;
-              pos_nxt  = header_r + 1'b1;
-              cut_nxt  = i_rd.blank;
               half_nxt = !i_rd.blank && !commit_ok;
-              if (!i_rd.blank && !commit_ok && !commit_partial) begin
-                stop = 1'b1;
-                fail = 1'b1;
+              if (i_rd.blank) begin
+                cut_seen_nxt = 1'b1;
+                header_nxt   = seg_end_r;
+                kind_nxt     = POS_HEADER;
+                pos_nxt      = seg_end_r;
+                stop         = (seg_end_r == FUSE_END);
+              end else begin
+                kind_nxt = POS_BODY;
+                pos_nxt  = header_r + 1'b1;
+                if (!commit_ok && !commit_partial) begin
+                  stop = 1'b1;
+                  fail = 1'b1;
+                end
               end
 
               // Only a committed segment can end up applied, so only it is streamed.
@@ -310,11 +317,9 @@ module cmb_fuse_walk
               end
             end
 
-            // Skipped segments are only searched for the commit constant.
+            // Records and CRC of a committed segment
             POS_BODY: begin
-              if (cut_r) begin
-                fail = commit_ok;
-              end else if (i_rd.uncorrectable) begin
+              if (i_rd.uncorrectable) begin
                 fail = 1'b1;
               end else if (pos_r == crc_pos_r) begin
                 fail = crc_bad;
@@ -352,14 +357,10 @@ module cmb_fuse_walk
                 pos_nxt     = seg_end_r;
                 stop        = (seg_end_r == FUSE_END);
                 segment_end = 1'b1;
-                if (cut_r) begin
-                  cut_seen_nxt = 1'b1;
-                end else begin
-                  if (segments_r != '1) begin
-                    segments_nxt = segments_r + 1'b1;
-                  end
-                  records_nxt = records_sum[FUSE_COUNT_W] ? '1 : records_sum[FUSE_COUNT_W-1:0];
+                if (segments_r != '1) begin
+                  segments_nxt = segments_r + 1'b1;
                 end
+                records_nxt = records_sum[FUSE_COUNT_W] ? '1 : records_sum[FUSE_COUNT_W-1:0];
               end else begin
                 pos_nxt = pos_r + 1'b1;
               end
@@ -445,7 +446,6 @@ module cmb_fuse_walk
       seg_end_r        <= '0;
       crc_pos_r        <= '0;
       len_r            <= '0;
-      cut_r            <= 1'b0;
       half_r           <= 1'b0;
       partial_r        <= 1'b0;
       partial_commit_r <= 1'b0;
@@ -477,7 +477,6 @@ module cmb_fuse_walk
       seg_end_r        <= seg_end_nxt;
       crc_pos_r        <= crc_pos_nxt;
       len_r            <= len_nxt;
-      cut_r            <= cut_nxt;
       half_r           <= half_nxt;
       partial_r        <= partial_nxt;
       partial_commit_r <= partial_commit_nxt;
@@ -597,6 +596,11 @@ module cmb_fuse_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> (spare_enables(
       o_word
   ) & ~SPARE_ALLOWED[o_target]) == '0);
+
+  a_cut_segment_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == WALK_WAIT && i_rd_valid && kind_r == POS_COMMIT && i_rd.blank
+    |-> kind_nxt == POS_HEADER && header_nxt == seg_end_r);
 
   a_header_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
