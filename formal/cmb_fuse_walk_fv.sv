@@ -48,12 +48,12 @@ module cmb_fuse_walk_fv
 `else
   localparam logic [6:0][FUSE_WORD_W-1:0] EXAMPLE = {
     39'h05F3CF3CF3,
-    39'h31F2445D70,
+    39'h7216A92D02,
     39'h4F00105000,
     39'h0000000000,
     39'h0000000000,
     39'h0C00000003,
-    39'h56C5B00007
+    39'h49C5B01507
   };
 
   logic                   twice_r;
@@ -220,6 +220,16 @@ module cmb_fuse_walk_fv
   // tests check against an independent codec.
   localparam logic [FUSE_POS_W-1:0] LAST = FUSE_POS_W'(FUSE_WORDS - 1);
 
+  // Length check as the remainder of length x 2^8 divided by x^8 + x^2 + x + 1
+  function automatic logic [7:0] length_check_of(input logic [7:0] length);
+    logic [15:0] remainder;
+    remainder = {length, 8'h00};
+    for (int bit_index = 15; bit_index >= 8; bit_index--) begin
+      if (remainder[bit_index]) remainder = remainder ^ (16'h0107 << (bit_index - 8));
+    end
+    return remainder[7:0];
+  endfunction
+
   function automatic logic [SPARE_W-1:0] allowed_spares(input logic [INST_W-1:0] inst);
     logic [SPARE_W-1:0] allowed;
     allowed = '0;
@@ -244,8 +254,8 @@ module cmb_fuse_walk_fv
   logic         [ FUSE_POS_W-1:0] header_nxt;
   logic         [ FUSE_LEN_W-1:0] len_r;
   logic         [ FUSE_LEN_W-1:0] len_nxt;
-  logic                           cut_r;  // commit position blank
-  logic                           cut_nxt;
+  logic                           cut_seen_r;  // a segment was skipped as interrupted
+  logic                           cut_seen_nxt;
   logic                           committed_r;  // commit word good
   logic                           committed_nxt;
   logic                           failed_r;
@@ -267,6 +277,7 @@ module cmb_fuse_walk_fv
   repair_word_t                   record_r;
   repair_word_t                   record_nxt;
 
+  logic                           length_ok;
   logic                           header_ok;
   logic         [   FUSE_POS_W:0] header_end;
   logic         [ FUSE_POS_W-1:0] crc_pos;
@@ -275,7 +286,8 @@ module cmb_fuse_walk_fv
   logic         [    SPARE_W-1:0] enables;
 
   assign header_end = (FUSE_POS_W + 1)'(pos_r) + (FUSE_POS_W + 1)'(rd.data[7:0]);
-  assign header_ok  = !rd.uncorrectable && (rd.data[31:16] == 16'hC5B0) && (rd.data[15:8] == '0)
+  assign length_ok = (rd.data[15:8] == length_check_of(rd.data[7:0]));
+  assign header_ok  = !rd.uncorrectable && (rd.data[31:16] == 16'hC5B0) && length_ok
                    && (rd.data[7:0] >= 8'd7) && (rd.data[1:0] == 2'b11)
                    && (header_end <= (FUSE_POS_W + 1)'(FUSE_WORDS));
   assign crc_pos = header_r + FUSE_POS_W'(len_r) - FUSE_POS_W'(2);
@@ -292,7 +304,7 @@ module cmb_fuse_walk_fv
     pos_nxt         = pos_r;
     header_nxt      = header_r;
     len_nxt         = len_r;
-    cut_nxt         = cut_r;
+    cut_seen_nxt    = cut_seen_r;
     committed_nxt   = committed_r;
     failed_nxt      = failed_r;
     any_segment_nxt = any_segment_r;
@@ -328,18 +340,23 @@ module cmb_fuse_walk_fv
           end
         end
 
+        // A blank commit position skips the segment, whatever its body holds.
         AT_COMMIT: begin
-          cut_nxt       = rd.blank;
           committed_nxt = !rd.uncorrectable && (rd.data == FUSE_COMMIT);
-          if (!rd.blank && (rd.uncorrectable || (rd.data != FUSE_COMMIT))) failed_nxt = 1'b1;
-          place_nxt = AT_BODY;
-          pos_nxt   = header_r + 1'b1;
+          if (rd.blank) begin
+            cut_seen_nxt = 1'b1;
+            place_nxt    = AT_HEADER;
+            header_nxt   = header_r + FUSE_POS_W'(len_r);
+            pos_nxt      = header_r + FUSE_POS_W'(len_r);
+          end else begin
+            if (rd.uncorrectable || (rd.data != FUSE_COMMIT)) failed_nxt = 1'b1;
+            place_nxt = AT_BODY;
+            pos_nxt   = header_r + 1'b1;
+          end
         end
 
         AT_BODY: begin
-          if (cut_r) begin
-            if (!rd.uncorrectable && (rd.data == FUSE_COMMIT)) failed_nxt = 1'b1;
-          end else if (rd.uncorrectable) begin
+          if (rd.uncorrectable) begin
             failed_nxt = 1'b1;
           end else if (pos_r == crc_pos) begin
             if (rd.data != ~crc_r) failed_nxt = 1'b1;
@@ -362,7 +379,7 @@ module cmb_fuse_walk_fv
               end
             endcase
           end
-          if ((pos_r == crc_pos) && (committed_r || cut_r)) begin
+          if ((pos_r == crc_pos) && committed_r) begin
             place_nxt  = AT_HEADER;
             header_nxt = crc_pos + FUSE_POS_W'(2);
             pos_nxt    = crc_pos + FUSE_POS_W'(2);
@@ -388,7 +405,7 @@ module cmb_fuse_walk_fv
       pos_r         <= '0;
       header_r      <= '0;
       len_r         <= '0;
-      cut_r         <= 1'b0;
+      cut_seen_r    <= 1'b0;
       committed_r   <= 1'b0;
       failed_r      <= 1'b0;
       any_segment_r <= 1'b0;
@@ -404,7 +421,7 @@ module cmb_fuse_walk_fv
       pos_r         <= pos_nxt;
       header_r      <= header_nxt;
       len_r         <= len_nxt;
-      cut_r         <= cut_nxt;
+      cut_seen_r    <= cut_seen_nxt;
       committed_r   <= committed_nxt;
       failed_r      <= failed_nxt;
       any_segment_r <= any_segment_nxt;
@@ -496,7 +513,7 @@ module cmb_fuse_walk_fv
   end
 
   always_comb begin
-    parse_ok = (u_walk.stage_r == stage_r);
+    parse_ok = (u_walk.stage_r == stage_r) && (u_walk.cut_seen_r == cut_seen_r);
     if (walking && (walk_state != WALK_CLOSE)) begin
       parse_ok = parse_ok && (u_walk.kind_r == place_r) && (u_walk.pos_r == pos_r)
               && (u_walk.header_r == header_r) && (u_walk.any_segment_r == any_segment_r)
@@ -517,17 +534,16 @@ module cmb_fuse_walk_fv
                   && (32'(header_r) + 32'(len_r) <= FUSE_WORDS)
                   && (len_r[1:0] == 2'b11) && (pos_r > header_r) && (pos_r <= crc_pos)
                   && (u_walk.seg_end_r == header_r + FUSE_POS_W'(len_r))
-                  && (u_walk.crc_pos_r == crc_pos) && (u_walk.cut_r == cut_r)
-                  && (u_walk.half_r == (!cut_r && !committed_r)) && !(cut_r && committed_r)
+                  && (u_walk.crc_pos_r == crc_pos) && (u_walk.half_r == !committed_r)
                   && (failed_r == u_walk.half_r)
                   && (u_walk.open_r == (stage_r && committed_r))
                   && (u_walk.any_record_r == any_record_r)
-                  && (cut_r || (u_walk.crc_r == crc_r))
+                  && (u_walk.crc_r == crc_r)
                   && (!any_record_r || failed_r || ((inst_r < FUSE_DATA_W'(NUM_INST))
                       && (u_walk.inst_r == INST_W'(inst_r))))
-                  && (cut_r || (body_part < 2'd2) || (u_walk.word1_r == word1_r))
-                  && (cut_r || (body_part < 2'd3) || (u_walk.word2_r == word2_r))
-                  && (any_record_r == (!cut_r && (pos_r > header_r + FUSE_POS_W'(1))));
+                  && ((body_part < 2'd2) || (u_walk.word1_r == word1_r))
+                  && ((body_part < 2'd3) || (u_walk.word2_r == word2_r))
+                  && (any_record_r == (pos_r > header_r + FUSE_POS_W'(1)));
         end
         default:   parse_ok = parse_ok && !u_walk.open_r && (u_walk.partial_r == failed_r);
       endcase
@@ -537,7 +553,10 @@ module cmb_fuse_walk_fv
               && (u_walk.finish_r || (!failed_r && !u_walk.partial_r && (place_r == AT_HEADER)
                   && (u_walk.kind_r == place_r) && (u_walk.pos_r == pos_r)
                   && (u_walk.header_r == header_r) && (pos_r == header_r)
-                  && (32'(pos_r) < FUSE_WORDS) && (u_walk.any_segment_r == any_segment_r)));
+                  && (32'(pos_r) < FUSE_WORDS) && (u_walk.any_segment_r == any_segment_r)))
+              && (!u_walk.finish_r || (u_walk.scan_r.interrupted == cut_seen_r));
+    end else begin
+      parse_ok = parse_ok && (u_walk.scan_r.interrupted == cut_seen_r);
     end
   end
 
@@ -569,6 +588,9 @@ module cmb_fuse_walk_fv
 
   a_failed_corrupt_f :
   assert property (@(posedge i_clk) !rst_n || !done || !failed_r || scan.corrupt);
+
+  a_interrupted_f :
+  assert property (@(posedge i_clk) !rst_n || !done || (scan.interrupted == cut_seen_r));
 
   a_stream_committed_f :
   assert property (@(posedge i_clk) !rst_n || !open || (stage_r && committed_r && !failed_r));
@@ -614,6 +636,9 @@ module cmb_fuse_walk_fv
 
   a_failed_corrupt :
   assert property (@(posedge i_clk) disable iff (!rst_n) done && failed_r |-> scan.corrupt);
+
+  a_interrupted :
+  assert property (@(posedge i_clk) disable iff (!rst_n) done |-> scan.interrupted == cut_seen_r);
 
   a_stream_committed :
   assert property (@(posedge i_clk) disable iff (!rst_n)
