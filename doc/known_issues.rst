@@ -129,10 +129,15 @@ Limits of the specification
   specification lists (test-trans-campaign-model).
 
 * Two to four flipped bits inside the span of an interrupted segment are not
-  flagged as corrupt. The load skips that span without decoding it (only the
-  search for the commit constant reads it), and FUSE_STATUS flags the segment
-  as interrupted. The segment is never applied, so no wrong repair results.
-  The fuse target's images with flips are complete images.
+  flagged as corrupt. The load skips that span without reading it, and
+  FUSE_STATUS flags the segment as interrupted. The segment is never applied,
+  so no wrong repair results. The fuse target's images with flips are
+  complete images.
+* Valid segment headers differ in at least six bits, so five or more flipped
+  bits in one header can still turn it into another valid header. A longer
+  length whose commit position is blank then hides a complete segment as
+  interrupted, and that segment is not applied. The fuse target asks for two
+  to four flipped bits, which never do this.
 * A load rotation waits one cycle for each record of an instance without
   spares, on top of ``CHAIN_LEN`` + 4 cycles. The rotation bound of
   ``CHAIN_LEN`` + 16 therefore holds for up to 12 such records in one fuse
