@@ -82,8 +82,10 @@ The specification is `doc/interface.rst`. The hold protocol of fail capture is i
   a registered command tree with one fixed latency, CAPTURE, SHIFT, REPLACE and UPDATE through a
   window, a chain-valid state that refuses UPDATE after a core reset, and repair-and-retest runs.
   Only single bits and the serial data pass between an instance and the controller.
-- Fuse controller: Hsiao (39,32) words, CRC-32C per segment, append-only programming with
-  read-back and re-pulses, power-on load with retries, RECOVER after an interrupted program.
+- Fuse controller: Hsiao (39,32) words, CRC-32C per segment, a length check in each segment
+  header, append-only programming with read-back and re-pulses, power-on load with retries,
+  RECOVER after an interrupted program. A segment cut before its commit word is skipped
+  whatever it holds, so a failed append leaves the segments before it applied.
   The load streams each fuse segment into the chain in one rotation, and PROGRAM takes its
   records from the chain as it rotates.
 - ROM test: parallel address sweeps of every selected ROM into 32-bit MISRs.
