@@ -30,10 +30,11 @@ each other. It contains:
   that reads it, polling with ``valid`` = 0 while ``pending`` is set)
 * an APB4 master that waits for PREADY and reports PSLVERR
 * a fuse macro model with word read and bit programming at the programmed
-  sense and pulse widths, weak bits that need more than one pulse, stray set
-  bits, power cuts after any pulse, and counters for every violation of the
-  port timing rules (sense and program together, address or bit changing
-  during an operation, short pulses, no idle cycle between operations)
+  sense and pulse widths, weak bits that need more than one pulse, bits that
+  never program, stray set bits, power cuts after any pulse, a log of the
+  words sensed, and counters for every violation of the port timing rules
+  (sense and program together, address or bit changing during an operation,
+  short pulses, no idle cycle between operations)
 * a remote_bitbang server on 127.0.0.1 with bounded run time, used by the
   OpenOCD test
 * one behavioral memory per SRAM port and a ROM model with full-width data
@@ -110,13 +111,14 @@ this to load start content and to check that a transparent run restores it.
 ``dv/model/cmb_ra_model.cpp`` holds an exhaustive repairability check written
 from first principles and a model of the specified analysis that predicts the
 verdict and the repair word. ``dv/model/cmb_fuse_image.cpp`` is an
-independent Hsiao (39,32) codec, CRC-32C, image builder and load model,
-checked against the worked example and the CRC check value of the
-specification. ``dv/model/cmb_chain_model.cpp`` models the repair chain as the
-host sees it between commands: the segments compressed to each instance's
-spares, the window, ``CHAIN_INST``, the status flags and the applied words,
-with CAPTURE by the verdict rule, the clear and update of a load and the
-retest hand-over. It also holds the specification's bounds, against which the
+independent Hsiao (39,32) codec, CRC-32C and CRC-8, image builder and load
+model, checked against the worked example and the check values of the
+specification. The load model also lists the words that a load reads.
+``dv/model/cmb_chain_model.cpp`` models the repair chain as the host sees it
+between commands: the segments compressed to each instance's spares, the
+window, ``CHAIN_INST``, the status flags and the applied words, with CAPTURE
+by the verdict rule, the clear and update of a load and the retest
+hand-over. It also holds the specification's bounds, against which the
 tests check the measured busy times.
 
 Suites
@@ -153,11 +155,13 @@ Suites
    * - unit-seq
      - every instruction class and op kind, nested loops to depth 4, hammer,
        pauses including a 2^32 - 1 count checked through the counter, every
-       error code, per-group budget and LFSR, abort and restart with the same
-       slot stream and cycle count, ABORT in every cycle of a run with an
-       empty selection and in the drain after an error, random hold with the
-       stream checked after removing held cycles, element-boundary gaps, the
-       ROM listing, March C- cycle count on 4,096 words
+       error code, the PC with which every run ends (0 after a program counter
+       range error, reserved built-in algorithms included), per-group budget
+       and LFSR, abort and restart with the same slot stream and cycle
+       count, ABORT in every cycle of a run with an empty selection and in
+       the drain after an error, random hold with the stream checked after
+       removing held cycles, element-boundary gaps, the ROM listing, March C-
+       cycle count on 4,096 words
      - default, max
    * - unit-ctrl
      - register file arbitration with one access in flight, served R apart
@@ -197,7 +201,9 @@ Suites
        the ROM words and the address-sequence table of the specification,
        and transparent runs (content restored from random start content,
        signatures worked out by hand, detection, TR-4, TR-5, ECC, program
-       rules, START refusals and held ABORT)
+       rules, START refusals and held ABORT). Reserved built-in algorithms,
+       plain and transparent, end with error 4 in the first of two groups
+       without issuing a slot or executing an instruction.
      - none
    * - test-top
      - the top-level tests below
@@ -434,10 +440,11 @@ alone had hit ``c_fuse_pulse_cut`` and four TAP states. test-fuse-cut now
 cuts a program pulse with a core reset (``program_cut_in_pulse``), which
 hits it.
 
-On the current sources the run measures 97.7 % of the line points (775 of
-793) and 96.3 % of the branch points (907 of 942). The transparent run logic
-of the sequencer, element engine, fetch, wrapper, compare and content
-register is fully covered. All 35 cover points below are hit.
+On the sources before the fuse header length check and ``cmb_reset`` the
+run measured 97.7 % of the line points (775 of 793) and 96.3 % of the branch
+points (907 of 942). The transparent run logic of the sequencer, element
+engine, fetch, wrapper, compare and content register was fully covered, and
+all 35 cover points below were hit.
 
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):
@@ -520,18 +527,22 @@ Suites of the option units
        bounds and printed with the ``o_mem_repair`` delay of UPDATE.
      - default, max, pnr
    * - unit-fuse
-     - fuse controller with its macro port against the image model, with a
-       behavioral chain controller that checks every step against the order
-       rules of the interface: loads of one segment and of every instance in
-       one segment, the last record winning, records out of order or
-       repeated, order across segments, a check failing inside a streamed
+     - fuse controller with its macro port, with images and expected results
+       from the image model and a behavioral chain controller that checks
+       every step against the order rules of the interface: the example
+       segment of the specification, loads of one segment and of every
+       instance in one segment, the last record winning, records out of order
+       or repeated, order across segments, a check failing inside a streamed
        segment (uncorrectable record word, CRC, instance past the build,
        missing spare) with its rotation still completed, blank, partial commit
-       and interrupted segments not streamed, the power-on load with a core
-       reset in a paused rotation, 60 random images. PROGRAM on a blank array,
-       append then load, a voided append position, every instance, a verify
-       failure in a record, no capture before the checks. Every attempt ends
-       within the load bound.
+       and interrupted segments not streamed, a cut segment that holds the
+       commit constant in record word 1 or, with one flipped bit, in its CRC
+       word, the power-on load with a core reset in a paused rotation, 60
+       random images. PROGRAM on a blank array, append then load, a voided
+       append position, every instance, a verify failure in a record, no
+       capture before the checks. Every load checks the interrupted and void
+       flags and that no body word of an interrupted segment is sensed, and
+       every attempt ends within the load bound.
      - default, max, pnr
    * - test-diag-model
      - the fail-list model against hand-worked runs
@@ -654,7 +665,13 @@ Suites of the option units
        retest run with ``INST_SEL`` = 0.
      - default
    * - test-fuse-image
-     - the independent codec and CRC against the specification's example
+     - the independent codec against the specification's example words, the
+       CRC-32C and CRC-8 check values (0xE3069283 and 0xF4), and the load
+       model's rules. Valid headers must lie at least six bits apart, and no
+       pattern of one to four flipped bits in a valid header (L = 7 to 255,
+       5,806,710 patterns) may decode to another valid header. A cut segment
+       is skipped unread whatever its body holds, also when record word 1 is
+       the commit constant and the CRC word lacks one bit.
      - none
    * - test-fuse-load
      - the fuse target on images of one to eight segments (one flip per word
@@ -662,7 +679,17 @@ Suites of the option units
        flagged and not applied, counts printed), the header cases of DR-10 and
        SR-4, all-zero and all-one arrays, retries, READ, the power-on load with
        both resets (SR-1), IRQ_STATUS.fuse, and the busy time of every LOAD
-       against the specification's bound with ``CHAIN_STATUS`` after it
+       against the specification's bound with ``CHAIN_STATUS`` after it.
+       Nine images with a cut segment whose body holds the commit constant as
+       its CRC word or in every word, the constant with one flip,
+       uncorrectable, void or blank words or valid headers, with the cut
+       segment first, between two good segments and ahead of a void word.
+       None of its body may be sensed, and the good segments must apply with
+       the interrupted flag set. The power-on load of such an image follows,
+       then a PROGRAM that appends after the cut segment (``cut_segment_body``).
+
+       In this suite and the two below, every LOAD and power-on load of a
+       blank or good image must sense exactly the words that the model reads.
      - default
    * - test-fuse-program, test-fuse-cut
      - wafer sort and final test programming with the merged repair applied at
@@ -672,6 +699,18 @@ Suites of the option units
        (test-fuse-program). A power cut or core reset after every pulse of a
        PROGRAM, then load, RECOVER and a later PROGRAM (test-fuse-cut, DR-9,
        SR-3).
+
+       Spare rows of instance 0 written by REPLACE and a stuck cell that
+       takes a spare column give a record whose word 1 is 0xF3CF3CF3. A
+       PROGRAM of that record with a CRC bit that never programs must end
+       with "verify failed", on a blank array and after a good segment. LOAD
+       and the power-on load skip the segment as interrupted and keep the
+       earlier segment applied, RECOVER has nothing to do, and a later PROGRAM
+       appends after the cut (test-fuse-program). The same PROGRAM is cut by
+       a core reset at five points and by a power cut at two once record
+       word 1 has been written, and each cut is followed by a load and
+       RECOVER, and for the first core reset and both power cuts by a later
+       PROGRAM (test-fuse-cut).
      - default
    * - test-rom, test-rom-max
      - signatures against the test's own fold and MISR, a flipped bit, stuck
@@ -787,6 +826,18 @@ Suites of the option units
        the entry at which each error stopped the run with its depth, and
        entry 0 after error 4. It reads 0 after a core reset, and 0 again a
        few cycles after the next START, before the live values of that run.
+
+       A program counter range error must leave ``PC`` at entry 0 with the
+       stack depth of the failed fetch. The cases are the reserved built-in
+       algorithms 5 to 7 with ``INST_SEL`` = 0x40, also transparent and over
+       two groups, and microcode runs that fetch entry 64 at depths 0, 1 and
+       4, with loops closing at entry 63, over two groups and in a
+       transparent prediction pass. Each runs once after a run that leaves
+       ``PC`` at another entry and depth and once right after its own error.
+       STATUS, STEPS against the model, ``INST_FAIL``, every ``FAIL_COUNT``,
+       ``GROUP`` and ``IRQ_STATUS`` are checked. A reserved algorithm and
+       every later group must make no memory access, and a prediction pass
+       no write (``pc_range``).
 
        March C- on every instance with random bits and with all ones on
        ``i_mem_rdata`` above each instance's width, first clean and then with
@@ -940,7 +991,7 @@ new line number.
    * - outcome
      - rows
    * - killed by their target
-     - 61
+     - 62
    * - proved equivalent by eqy in ``dv/mutants/equivalence``
      - 4 (M03, M18, M23, M39)
    * - waived in ``dv/mutants/waivers.txt``, with a qualified proof
@@ -984,8 +1035,8 @@ bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the
 invariants itself, and k-induction (``smtbmc``) where the wrapper states them
 as assertions of their own. A proof passes only when sby reports PASS. A
 counterexample, an induction that does not close, an error and the 900 s
-time-out all fail the target. With two jobs the whole target takes about
-three minutes on an idle machine. The bridge proof once ran past an earlier
+time-out all fail the target. With two jobs the whole target takes a few
+minutes on an idle machine. The bridge proof once ran past an earlier
 240 s time-out beside a loaded test stage, so the time-out leaves room for
 that. PDR gives each property a share of wall time, so under load a single
 run of the seq proof once stalled on the budget property until the time-out.
@@ -1046,7 +1097,9 @@ That proof now runs three seeds side by side.
        attempt reads each word at most once), a chain that answers after any
        number of cycles
      - * the words are read in the order of the specification (header,
-         commit position, body, next header), so each at most once
+         commit position, the body only of a committed segment, next
+         header), so each at most once, and a segment whose commit position
+         is blank is skipped at once
        * an attempt takes at most 4 cycles plus S + 3 per word read besides
          its waits for the chain, so at most 256 x (S + 3) + 4
        * a failed check of the specification ends the attempt corrupt
@@ -1055,7 +1108,9 @@ That proof now runs three seeds side by side.
          with the word and instance that were read
        * the segment and record counts of ``FUSE_IMAGE`` never fall within an
          attempt, so they hold at all ones
-     - k-induction of depth 2 (``smtbmc bitwuzla``), about 80 s
+       * the interrupted flag of the result is set exactly when the attempt
+         skipped a segment (``a_interrupted``)
+     - k-induction of depth 2 (``smtbmc bitwuzla``), about 13 s
    * - chain
      - repair controller, chain controller, fan-out tree and three segments
        of 19, 9 and 28 bits (``formal/cfg_chain``, ``CHAIN_LEN`` 56), with
@@ -1181,9 +1236,10 @@ Abstractions and limits:
   last attempt are not in it, and neither is the chain's own rotation time
   of at most ``CHAIN_LEN`` + 16 cycles per streamed segment. The word code
   and the CRC step are the package's functions, which test-fuse-image checks
-  against an independent codec. The port takes S + 2 cycles per word, one
-  less than the specification allows, and the proof carries at most 14
-  cycles of unused time from one word to the next.
+  against an independent codec. The ghost parser computes the header's
+  length check by its own polynomial division. The port takes S + 2 cycles
+  per word, one less than the specification allows, and the proof carries at
+  most 14 cycles of unused time from one word to the next.
 * In the chain proof the fuse controller keeps one mode per rotation, so all
   advances of a rotation either substitute or collect, as the fuse controller
   does. Runs end without errors 1 to 6, and no ROM run is made. A
