@@ -178,7 +178,9 @@ in parentheses.
      - high
      - When a commit position is blank, the segment's whole span is searched
        for the commit constant. If it is found, or the span runs past the end
-       of the array, the image is corrupt and nothing is applied.
+       of the array, the image is corrupt and nothing is applied. LR-1 later
+       replaced the search by a length check in the header, which the four
+       flips break.
      - test-fuse-load (``header_cases``, four-flip header of another length)
    * - SR-5
      - Both bridge sides reset together with a toggle handshake in which each
@@ -611,3 +613,74 @@ was written.
      - medium
      - Both MISR inputs are ANDed with the byte compare mask.
      - test-trans (``trans_tr5_byte_mask``), test-model, unit-wrap
+
+Review after layout
+===================
+
+Reading the laid-out release as a chip team would before tape-out gave four
+findings. Each was fixed in the RTL or the constraints, and every row names
+the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A PROGRAM fails verify or is cut before its commit word while its
+       body holds 0xF3CF3CF3, as record word 1 or 2 of spare rows written by
+       a host REPLACE, or as a CRC word of that value. The commit position is
+       blank, so the load searches the segment's span for the commit
+       constant, finds it and calls the image corrupt. Every later load fails
+       for good, and the earlier segments are lost at power-on.
+     - high
+     - Header bits 15:8 hold a CRC-8 of the length, which keeps valid
+       headers six bits apart, so the search for the commit constant is not
+       needed. A segment whose commit position is blank is skipped without
+       reading its body.
+     - test-fuse-image (``header_distance``, ``interrupted_body``),
+       test-fuse-program (``failed_append_commit_record``,
+       ``failed_append_after_good``), test-fuse-load
+       (``cut_segment_body``), test-fuse-cut
+       (``program_cut_after_commit_record``), unit-fuse
+       (``image_format_example``,
+       ``load_cut_segment_commit_in_record_word``,
+       ``load_cut_segment_commit_in_crc_word``), proof ``fuse_walk``
+       (``a_interrupted``)
+   * - LR-2
+     - After a program counter range error of a reserved built-in algorithm
+       (5 to 7), ``PC`` read 0x037 instead of 0.
+     - low
+     - The fetch's decode register takes entry 0 on a range error, for
+       every program source.
+     - test-pc-width (``pc_range``), unit-seq
+   * - LR-3
+     - The core and power-on reset synchronizers and the AND of the two
+       reset pins sat in ``cmb_top``, which no layout contains, so no run
+       timed the reset release.
+     - medium
+     - A unit of its own, ``cmb_reset``, holds them and drives both resets
+       from the last synchronizer flop. Its layout times the release up to
+       its outputs, and every other unit layout from its reset ports.
+       ``make pnr`` fails a layout in which the release has negative slack
+       or is not timed.
+     - ``make pnr`` ("reset" lines, figures in the README), test-top,
+       test-pnr, mutant M83
+   * - LR-4
+     - The minimum delays between units did not add up. Every input took
+       5 % of the period (111 ps) of hold credit, while outputs had 0, so no
+       driver guaranteed the credit that its receivers took. A path could
+       meet hold in both unit layouts and fail between them.
+     - medium
+     - Minimum delays are 0 on both sides of every port between units, so
+       the receiver's hold repair covers the whole hold window. Pins keep
+       5 % on inputs.
+     - ``make pnr`` (hold slack per unit in the README)
+
+The port budgets also take the clock edge at every unit's clock port as the
+same. The clock tree above the units is not laid out, so this assumption is
+listed under Timing in the known issues rather than here.
