@@ -7,7 +7,6 @@
 #include <memory>
 #include <random>
 #include <set>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -94,149 +93,6 @@ RepairWord restrict_to(const RepairWord& word, const fuse::InstSpares& spares) {
 }
 
 std::string text_of(const RepairWord& word) { return word.packed().hex(kRepairBits); }
-
-// IMAGE FORMAT
-// Segments are built and loads predicted here from the image format and load
-// steps of the specification. The word code and CRC-32C are the model's.
-uint32_t length_check(uint32_t length) {
-  uint32_t crc = length & 0xFF;
-  for (int b = 0; b < 8; ++b) crc = ((crc << 1) ^ ((crc & 0x80) ? 0x07 : 0)) & 0xFF;
-  return crc;
-}
-
-uint32_t header_data(uint32_t length) {
-  return (fuse::kHeaderTag << 16) | (length_check(length) << 8) | length;
-}
-
-std::vector<uint32_t> segment_words(const std::vector<fuse::Record>& records) {
-  std::vector<uint32_t> words{header_data(fuse::segment_length(records.size()))};
-  for (const fuse::Record& record : records) {
-    uint32_t wide[3];
-    word_to_wide(record.repair, wide);
-    words.push_back(record.inst);
-    words.insert(words.end(), wide, wide + 3);
-  }
-  words.push_back(fuse::crc32c_words(words));
-  words.push_back(fuse::kCommit);
-  return words;
-}
-
-// A cut segment has its first words written and still takes its full length.
-void append_interrupted(fuse::Image& image, const std::vector<fuse::Record>& records,
-                        uint32_t words_written) {
-  const std::vector<uint32_t> words = segment_words(records);
-  if (image.end + words.size() > fuse::kWords) throw std::length_error("segment does not fit");
-  image.starts.push_back(image.end);
-  for (uint32_t k = 0; k < words.size() && k < words_written; ++k) {
-    image.raw[image.end + k] = fuse::encode(words[k]);
-  }
-  image.end += static_cast<uint32_t>(words.size());
-}
-
-void append(fuse::Image& image, const std::vector<fuse::Record>& records) {
-  append_interrupted(image, records, fuse::kWords);
-}
-
-// Outcome of one load attempt. The body words of the segments that it skips
-// as interrupted go to unread.
-fuse::LoadResult predict_load(const fuse::Array& raw, const std::vector<fuse::InstSpares>& spares,
-                              std::vector<uint32_t>* unread = nullptr) {
-  fuse::LoadResult result;
-  result.applied.assign(spares.size(), RepairWord());
-  const auto corrupt = [&](const char* reason, uint32_t position) {
-    result.image = fuse::LoadResult::Class::kCorrupt;
-    result.reason = std::string(reason) + " at word " + std::to_string(position);
-    result.segments = 0;
-    result.records = 0;
-    result.applied.assign(spares.size(), RepairWord());
-    return result;
-  };
-
-  bool all_blank = true;
-  bool all_void = true;
-  for (const uint64_t word : raw) {
-    all_blank &= fuse::is_blank(word);
-    all_void &= fuse::is_void(word);
-  }
-
-  std::vector<fuse::Record> records;
-  uint32_t p = 0;
-  result.end = fuse::kWords;
-  while (p < fuse::kWords) {
-    if (fuse::is_blank(raw[p])) {
-      for (uint32_t q = p; q < fuse::kWords; ++q) {
-        if (!fuse::is_blank(raw[q])) return corrupt("used word past the image end", q);
-      }
-      result.end = p;
-      break;
-    }
-    if (fuse::is_void(raw[p])) {
-      result.void_word = true;
-      ++p;
-      continue;
-    }
-
-    const fuse::Decoded header = fuse::decode(raw[p]);
-    const uint32_t length = header.data & 0xFF;
-    if (!header.ok() || header.data != header_data(length) || length < fuse::kMinLength ||
-        (length - 3) % 4 != 0) {
-      return corrupt("no valid header", p);
-    }
-    if (p + length > fuse::kWords) return corrupt("segment past the array", p);
-    const uint32_t commit = p + length - 1;
-
-    // Interrupted segment, skipped whatever its body holds
-    if (fuse::is_blank(raw[commit])) {
-      for (uint32_t q = p + 1; q < commit && unread; ++q) unread->push_back(q);
-      result.interrupted = true;
-      p += length;
-      continue;
-    }
-
-    ++result.streamed;
-    const fuse::Decoded commit_word = fuse::decode(raw[commit]);
-    if (!commit_word.ok() || commit_word.data != fuse::kCommit) {
-      return corrupt("bad commit word", commit);
-    }
-    std::vector<uint32_t> data;
-    for (uint32_t q = p; q < commit; ++q) {
-      const fuse::Decoded word = fuse::decode(raw[q]);
-      if (!word.ok()) return corrupt("uncorrectable word", q);
-      data.push_back(word.data);
-    }
-    const uint32_t crc = data.back();
-    data.pop_back();
-    if (fuse::crc32c_words(data) != crc) return corrupt("CRC mismatch in the segment", p);
-    std::vector<fuse::Record> segment;
-    for (uint32_t m = 0; m < (length - 3) / 4; ++m) {
-      fuse::Record record;
-      record.inst = data[1 + 4 * m];
-      record.repair = word_from_wide(&data[2 + 4 * m]);
-      if (!fuse::record_legal(record, spares)) return corrupt("illegal record in the segment", p);
-      if (!segment.empty() && record.inst <= segment.back().inst) {
-        return corrupt("records out of instance order in the segment", p);
-      }
-      segment.push_back(record);
-    }
-    records.insert(records.end(), segment.begin(), segment.end());
-    ++result.segments;
-    p += length;
-  }
-
-  if (all_blank) {
-    result.image = fuse::LoadResult::Class::kBlank;
-    result.end = 0;
-    return result;
-  }
-  if (all_void) return corrupt("void words only", fuse::kWords - 1);
-
-  result.image = fuse::LoadResult::Class::kGood;
-  result.records = static_cast<uint32_t>(records.size());
-  for (const fuse::Record& record : records) {
-    result.applied[record.inst] = fuse::chain_word(record.repair, spares[record.inst]);
-  }
-  return result;
-}
 
 // FUSE MACRO
 // Word read while the strobe is high, one bit blown per pulse. A stuck bit
@@ -753,11 +609,17 @@ class Bench {
         break;
       }
     }
-    std::vector<uint32_t> unread;
-    predict_load(macro.array, spares, &unread);
-    for (const uint32_t word : unread) {
-      if (counts[word] != 0) {
-        fail("%s: word %u of an interrupted segment sensed", label, word);
+    // Below its last word the model's walk leaves out only the bodies of
+    // interrupted segments. A corrupt walk stops early, so later words are free.
+    std::vector<bool> walked(fuse::kWords, false);
+    uint32_t reach = 0;
+    for (const uint32_t word : model.read) {
+      walked[word] = true;
+      reach = std::max(reach, word + 1);
+    }
+    for (uint32_t w = 0; w < reach; ++w) {
+      if (!walked[w] && counts[w] != 0) {
+        fail("%s: word %u of an interrupted segment sensed", label, w);
         break;
       }
     }
@@ -768,7 +630,7 @@ class Bench {
   fuse::LoadResult load(const fuse::Array& array, const char* label) {
     macro.array = array;
     const std::vector<RepairWord> before = chain.applied;
-    const fuse::LoadResult model = predict_load(array, spares);
+    const fuse::LoadResult model = fuse::load(array, spares);
     const bool accepted = command(CMB_FUSE_CMD_LOAD);
     expect(accepted, "%s: LOAD refused", label);
     if (accepted) check_load(model, before, label);
@@ -808,7 +670,7 @@ void case_good_one_segment(Bench& bench, std::mt19937_64& random) {
   begin_case("load_good_one_segment");
   bench.timing(2, 3, 0x0000);
   fuse::Image image;
-  append(image, random_records(random, bench.spares, std::min<uint32_t>(5, bench.num_inst())));
+  image.append(random_records(random, bench.spares, std::min<uint32_t>(5, bench.num_inst())));
   const fuse::LoadResult model = bench.load(image.raw, "one segment");
   expect(model.image == fuse::LoadResult::Class::kGood, "model: image not good");
   expect(bench.chain.opens == 1, "%u rotations for one segment", bench.chain.opens);
@@ -821,7 +683,7 @@ void case_every_instance(Bench& bench, std::mt19937_64& random) {
   begin_case("load_every_instance_in_one_segment");
   bench.timing(1, 3, 0x0000);
   fuse::Image image;
-  append(image, random_records(random, bench.spares, bench.num_inst()));
+  image.append(random_records(random, bench.spares, bench.num_inst()));
   bench.load(image.raw, "every instance");
   expect(bench.chain.targets.size() == bench.num_inst(), "%zu records streamed",
          bench.chain.targets.size());
@@ -833,9 +695,9 @@ void case_last_record_wins(Bench& bench, std::mt19937_64& random) {
   bench.timing(3, 3, 0x0000);
   const uint32_t last = bench.num_inst() - 1;
   fuse::Image image;
-  append(image, {{1, random_word(random, bench.spares[1])},
+  image.append({{1, random_word(random, bench.spares[1])},
                  {last, random_word(random, bench.spares[last])}});
-  append(image, {{0, random_word(random, bench.spares[0])},
+  image.append({{0, random_word(random, bench.spares[0])},
                  {last, random_word(random, bench.spares[last])}});
   const fuse::LoadResult model = bench.load(image.raw, "two segments");
   expect(bench.chain.opens == 2, "%u rotations for two segments", bench.chain.opens);
@@ -848,11 +710,11 @@ void case_out_of_order(Bench& bench, std::mt19937_64& random) {
   bench.timing(2, 3, 0x0001);
   // A good image first, so that a corrupt load has something to keep
   fuse::Image good;
-  append(good, random_records(random, bench.spares, 3));
+  good.append(random_records(random, bench.spares, 3));
   bench.load(good.raw, "good image before");
 
   fuse::Image image;
-  append(image, {{3, random_word(random, bench.spares[3])},
+  image.append({{3, random_word(random, bench.spares[3])},
                  {1, random_word(random, bench.spares[1])}});
   const fuse::LoadResult model = bench.load(image.raw, "descending records");
   expect(model.corrupt(), "model: descending records not corrupt");
@@ -863,7 +725,7 @@ void case_out_of_order(Bench& bench, std::mt19937_64& random) {
 
   begin_case("load_repeated_instance_corrupt");
   fuse::Image twice;
-  append(twice, {{2, random_word(random, bench.spares[2])},
+  twice.append({{2, random_word(random, bench.spares[2])},
                  {2, random_word(random, bench.spares[2])}});
   const fuse::LoadResult repeated = bench.load(twice.raw, "repeated instance");
   expect(repeated.corrupt(), "model: repeated instance not corrupt");
@@ -871,8 +733,8 @@ void case_out_of_order(Bench& bench, std::mt19937_64& random) {
 
   begin_case("load_order_across_segments");
   fuse::Image across;
-  append(across, {{4, random_word(random, bench.spares[4])}});
-  append(across, {{2, random_word(random, bench.spares[2])}});
+  across.append({{4, random_word(random, bench.spares[4])}});
+  across.append({{2, random_word(random, bench.spares[2])}});
   const fuse::LoadResult ordered = bench.load(across.raw, "descending across segments");
   expect(!ordered.corrupt(), "model: order across segments is free");
   end_case();
@@ -903,7 +765,7 @@ void case_failure_mid_segment(Bench& bench, std::mt19937_64& random) {
       records = {{spare_less, RepairWord()}};
       records[0].repair.rows[3].en = true;
     }
-    append(image, records);
+    image.append(records);
     const uint32_t length = fuse::segment_length(records.size());
     if (variant.kind == 0) image.raw[variant.word] ^= 0x3;
     if (variant.kind == 1) {
@@ -920,7 +782,7 @@ void case_blank_and_interrupted(Bench& bench, std::mt19937_64& random) {
   begin_case("load_blank");
   bench.timing(4, 3, 0x0003);
   fuse::Image good;
-  append(good, random_records(random, bench.spares, 2));
+  good.append(random_records(random, bench.spares, 2));
   bench.load(good.raw, "good image before");
   fuse::Array blank{};
   const fuse::LoadResult model = bench.load(blank, "blank");
@@ -932,7 +794,7 @@ void case_blank_and_interrupted(Bench& bench, std::mt19937_64& random) {
   // not streamed.
   begin_case("load_partial_commit_not_streamed");
   fuse::Image half;
-  append(half, random_records(random, bench.spares, 2));
+  half.append(random_records(random, bench.spares, 2));
   const uint32_t commit = fuse::segment_length(2) - 1;
   half.raw[commit] &= ~uint64_t(0xF0F0);
   const fuse::LoadResult partial = bench.load(half.raw, "partial commit");
@@ -942,9 +804,9 @@ void case_blank_and_interrupted(Bench& bench, std::mt19937_64& random) {
 
   begin_case("load_interrupted_segment_not_streamed");
   fuse::Image image;
-  append(image, random_records(random, bench.spares, 2));
-  append_interrupted(image, random_records(random, bench.spares, 3), 9);
-  append(image, random_records(random, bench.spares, 1));
+  image.append(random_records(random, bench.spares, 2));
+  image.append_interrupted(random_records(random, bench.spares, 3), 9);
+  image.append(random_records(random, bench.spares, 1));
   const fuse::LoadResult cut = bench.load(image.raw, "interrupted");
   expect(cut.interrupted && !cut.corrupt(), "model: not interrupted");
   expect(bench.chain.opens == 2, "%u rotations for two committed segments", bench.chain.opens);
@@ -956,7 +818,7 @@ void case_attempts_saturate(Bench& bench, std::mt19937_64& random) {
   begin_case("load_attempts_saturate");
   bench.timing(1, 3, 0x000F);
   fuse::Image image;
-  append(image, {{3, random_word(random, bench.spares[3])},
+  image.append({{3, random_word(random, bench.spares[3])},
                  {1, random_word(random, bench.spares[1])}});
   const fuse::LoadResult model = bench.load(image.raw, "sixteen attempts");
   expect(model.corrupt(), "model: descending records not corrupt");
@@ -967,10 +829,10 @@ void case_attempts_saturate(Bench& bench, std::mt19937_64& random) {
 void case_power_on(Bench& bench, std::mt19937_64& random) {
   begin_case("power_on_load");
   fuse::Image image;
-  append(image, random_records(random, bench.spares, 4));
-  append(image, random_records(random, bench.spares, 2));
+  image.append(random_records(random, bench.spares, 4));
+  image.append(random_records(random, bench.spares, 2));
   const std::vector<RepairWord> before(bench.num_inst());
-  const fuse::LoadResult model = predict_load(image.raw, bench.spares);
+  const fuse::LoadResult model = fuse::load(image.raw, bench.spares);
   bench.power_on(image.raw);
   bench.check_load(model, before, "power-on");
   end_case();
@@ -1007,14 +869,14 @@ void case_random_loads(Bench& bench, std::mt19937_64& random, int count) {
       if (image.end + fuse::segment_length(list.size()) + 1 > fuse::kWords) break;
       switch (random() % 6) {
         case 0:
-          append_interrupted(image, list, 1 + random() % (fuse::segment_length(list.size()) - 1));
+          image.append_interrupted(list, 1 + random() % (fuse::segment_length(list.size()) - 1));
           break;
         case 1:
           image.append_void();
-          append(image, list);
+          image.append(list);
           break;
         default:
-          append(image, list);
+          image.append(list);
       }
     }
     // One bit flip in some words, two in rare ones
@@ -1036,16 +898,16 @@ void case_random_loads(Bench& bench, std::mt19937_64& random, int count) {
 // The example segment of the specification, word for word, and its load
 void case_image_example(Bench& bench) {
   begin_case("image_format_example");
-  uint32_t check = 0;
-  for (const char c : std::string("123456789")) check = length_check(check ^ uint8_t(c));
-  expect(check == 0xF4 && length_check(7) == 0x15, "CRC-8 0x%02x, length check of 7 0x%02x", check,
-         length_check(7));
+  const std::string text = "123456789";
+  const uint8_t check = fuse::crc8(reinterpret_cast<const uint8_t*>(text.data()), text.size());
+  expect(check == 0xF4 && fuse::length_check(7) == 0x15, "CRC-8 0x%02x, length check of 7 0x%02x",
+         check, fuse::length_check(7));
 
   RepairWord word;
   word.cols[0].en = true;
   word.cols[0].bit = 5;
   const std::vector<fuse::Record> records = {{3, word}};
-  const std::vector<uint32_t> data = segment_words(records);
+  const std::vector<uint32_t> data = fuse::segment_data(records);
   const uint64_t want[] = {0x49C5B01507, 0x0C00000003, 0x0000000000, 0x0000000000,
                            0x4F00105000, 0x7216A92D02, 0x05F3CF3CF3};
   expect(data.size() == 7, "%zu words", data.size());
@@ -1057,7 +919,7 @@ void case_image_example(Bench& bench) {
   if (fuse::record_legal(records[0], bench.spares)) {
     bench.timing(2, 3, 0x0000);
     fuse::Image image;
-    append(image, records);
+    image.append(records);
     const fuse::LoadResult model = bench.load(image.raw, "example");
     expect(model.image == fuse::LoadResult::Class::kGood, "model: %s", model.reason.c_str());
   }
@@ -1081,16 +943,16 @@ void case_cut_segment_holds_commit(Bench& bench, std::mt19937_64& random) {
     bench.timing(2, 3, 0x0002);
     fuse::Image image;
     std::vector<std::vector<fuse::Record>> good = {random_records(random, bench.spares, 2)};
-    append(image, good[0]);
+    image.append(good[0]);
     const uint32_t start = image.end;
     const std::vector<fuse::Record> cut = random_records(random, bench.spares, 2);
     const uint32_t length = fuse::segment_length(cut.size());
-    append_interrupted(image, cut, length - 1);
+    image.append_interrupted(cut, length - 1);
     const uint32_t offset = variant.word == 0 ? length - 2 : variant.word;
     image.raw[start + offset] = fuse::encode(fuse::kCommit) ^ variant.flip;
     if (variant.segment_after) {
       good.push_back(random_records(random, bench.spares, 1));
-      append(image, good.back());
+      image.append(good.back());
     }
     const fuse::LoadResult model = bench.load(image.raw, variant.name);
     expect(model.image == fuse::LoadResult::Class::kGood && model.interrupted,
@@ -1142,7 +1004,7 @@ void check_program(Bench& bench, const std::vector<RepairWord>& source, uint32_t
   }
   expect(!bench.pulse_cycles.empty() && bench.pulse_cycles.front() > capture_cycle,
          "%s: pulse before the capture", label);
-  const fuse::LoadResult before = predict_load(before_array, bench.spares);
+  const fuse::LoadResult before = fuse::load(before_array, bench.spares);
   const uint32_t length = 4 * static_cast<uint32_t>(want.size()) + 3;
   const uint32_t crc_word = before.end + shift + length - 2;
   for (size_t k = 0; k < bench.pulse_cycles.size(); ++k) {
@@ -1153,7 +1015,7 @@ void check_program(Bench& bench, const std::vector<RepairWord>& source, uint32_t
   }
 
   // The new segment holds the captured words of the qualifying instances.
-  const fuse::LoadResult after = predict_load(bench.macro.array, bench.spares);
+  const fuse::LoadResult after = fuse::load(bench.macro.array, bench.spares);
   expect(after.image == fuse::LoadResult::Class::kGood, "%s: image after PROGRAM %s", label,
          after.reason.c_str());
   expect(after.segments == before.segments + 1, "%s: %u segments after PROGRAM", label,
@@ -1210,7 +1072,7 @@ void case_program(Bench& bench, std::mt19937_64& random) {
   bench.top->i_prog_qualify = qualify;
   random_sources(bench, random);
   bench.macro.array = fuse::Array{};
-  const uint64_t header = fuse::encode(header_data(fuse::segment_length(2)));
+  const uint64_t header = fuse::encode(fuse::header_data(fuse::segment_length(2)));
   uint32_t stray = 0;
   while ((header >> stray) & 1) stray++;
   bench.macro.array[0] = uint64_t(1) << stray;
@@ -1246,7 +1108,7 @@ void case_program(Bench& bench, std::mt19937_64& random) {
   expect(bench.macro.last_op < bench.chain.step_cycles.back(),
          "macro used after the rotation of the failed record closed");
   bench.macro.stuck.clear();
-  const fuse::LoadResult cut = predict_load(bench.macro.array, bench.spares);
+  const fuse::LoadResult cut = fuse::load(bench.macro.array, bench.spares);
   expect(cut.interrupted && !cut.corrupt(), "image after the failure: %s", cut.reason.c_str());
   end_case();
 
@@ -1256,7 +1118,7 @@ void case_program(Bench& bench, std::mt19937_64& random) {
   expect(bench.result() == 2, "result %u, nothing to do expected", bench.result());
   expect(bench.chain.captures == 0 && bench.chain.opens == 0, "chain used without a record");
   fuse::Image filler;
-  while (filler.end + 7 <= 252) append(filler, random_records(random, bench.spares, 1));
+  while (filler.end + 7 <= 252) filler.append(random_records(random, bench.spares, 1));
   bench.macro.array = filler.raw;
   bench.top->i_prog_qualify = 0b11;
   expect(bench.command(CMB_FUSE_CMD_PROGRAM), "PROGRAM refused");
