@@ -159,9 +159,15 @@ module cmb_seq_loop
     end
   end
 
-  // Frames hold no control state; the depth register alone says which are live.
+  // The depth register alone says which frames are live. The frames are reset
+  // as well, because the top frame feeds the loop outputs while the stack is
+  // empty, and an unknown frame there made the netlist's run state unknown.
   always_ff @(posedge i_clk) begin
-    if (i_exec && (i_opcode == OPC_BG_BEGIN || i_opcode == OPC_REP_BEGIN)) begin
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < LOOP_DEPTH; slot++) begin
+        frame_r[slot] <= '0;
+      end
+    end else if (i_exec && (i_opcode == OPC_BG_BEGIN || i_opcode == OPC_REP_BEGIN)) begin
       frame_r[push_idx] <= push_frame;
     end else if (i_exec && i_opcode == OPC_REP_END && top.count != '0) begin
       frame_r[top_idx].count <= top.count - 1'b1;
