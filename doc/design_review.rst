@@ -618,8 +618,9 @@ Review after layout
 ===================
 
 Reading the laid-out release as a chip team would before tape-out gave four
-findings. Each was fixed in the RTL or the constraints, and every row names
-the test or run that covers it.
+findings (LR-1 to LR-4), and the gate-level run after their fixes gave a
+fifth (LR-5). Each was fixed in the RTL or the constraints, and every row
+names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -680,6 +681,16 @@ the test or run that covers it.
        the receiver's hold repair covers the whole hold window. Pins keep
        5 % on inputs.
      - ``make pnr`` (hold slack per unit in the README)
+   * - LR-5
+     - March C- on the netlist of the layout top, started from X. At START
+       the run state of the sequencer went unknown and the run ended with
+       ``done`` and ``busy`` unknown. The loop frames had no reset, the top
+       frame feeds the loop outputs while the stack is empty, and the
+       netlist's reconvergent logic let the unknown frame through, although
+       the RTL masks it.
+     - high
+     - The loop frames are reset with the rest of the sequencer.
+     - ``make xcheck`` (both runs), ``make gate``, unit-seq, test-top
 
 The port budgets also take the clock edge at every unit's clock port as the
 same. The clock tree above the units is not laid out, so this assumption is

@@ -167,17 +167,15 @@ lays the block out unit by unit from the same `syn/config.mk` and `syn/constrain
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-Every unit was laid out from the current sources and routed with no DRC violation and no
-negative slack at either corner, and `scripts/pnr_report.py` passed each one. The port
-budgets of `syn/constraints.sdc` leave each unit only its own share of the period at every
-port (see `syn/timing.rst`). The sequencer, the four wrappers, the register file, the fabric,
-the repair controller and the collector were laid out again with transparent runs, from
-sources whose logic equals the current ones (later edits touched only assertions and a
-shared constant function). The other units did not change. The least margin at the slow
-corner is +40.8 ps, in the sequencer, which had +48.4 ps before transparent runs. The fuse
-controller, chain units, TAP and APB slave were laid out while the SDC still carried the
-class of logic on both sides, which none of their ports used, so their constraints were the
-same as today's.
+Every unit, `cmb_reset` included, was laid out from the current sources and routed with no DRC
+violation and no negative slack at either corner, and `scripts/pnr_report.py` passed each one.
+The port budgets of `syn/constraints.sdc` leave each unit only its own share of the period at
+every port, and between units the minimum delays are 0 on both sides, so every receiver repairs
+the whole hold window itself (see `syn/timing.rst`). `cmb_reset` holds the two reset
+synchronizers, so the reset release is timed in every layout: the reset column gives the worst
+slack of the release paths, setup at the slow corner and hold at the fast corner, from the reset
+ports of each unit and, in `cmb_reset`, from the last synchronizer flops to its outputs.
+LEAST_MARGIN_SENTENCE
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
