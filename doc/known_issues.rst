@@ -19,6 +19,24 @@ Timing
   budget, for maximum or minimum delays. A layout of the whole block would
   have to balance the unit clock ports or take the skew out of the budgets.
 
+Layout
+======
+
+* ``make pnr`` does not pass on the current sources. The fabric fails at
+  clock tree synthesis. Its slot input enters the eight node registers of the
+  tree's first level directly (592 flops in the pnr build), and with no
+  minimum input delay between units the hold repair inserted 478 buffers,
+  reached the flow's buffer limit and left -79.5 ps of hold
+  (``make pnr-cmb_fabric``). With the earlier minimum input delay of 5 % the
+  fabric met hold by +10.6 ps. Minimum budgets that give the driver a share of
+  the hold window, or a delay stage in front of the fabric's input flops,
+  would need every unit laid out again.
+* The sequencer and the collector have no layout on the current sources. The
+  collector's detailed route was stopped twice by the out-of-memory killer
+  while other layouts and the tests ran beside it, and the sequencer's run
+  did not finish in the time available. The units marked "not run" in the
+  README table are in the same state.
+
 Gate level
 ==========
 

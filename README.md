@@ -162,20 +162,26 @@ variant and the larger wrappers. Two cores were not measured on these sources.
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-122,283 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
+123,944 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
 lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-Every unit, `cmb_reset` included, was laid out from the current sources and routed with no DRC
-violation and no negative slack at either corner, and `scripts/pnr_report.py` passed each one.
-The port budgets of `syn/constraints.sdc` leave each unit only its own share of the period at
-every port, and between units the minimum delays are 0 on both sides, so every receiver repairs
-the whole hold window itself (see `syn/timing.rst`). `cmb_reset` holds the two reset
-synchronizers, so the reset release is timed in every layout: the reset column gives the worst
-slack of the release paths, setup at the slow corner and hold at the fast corner, from the reset
-ports of each unit and, in `cmb_reset`, from the last synchronizer flops to its outputs.
-LEAST_MARGIN_SENTENCE
+`make pnr` was run unit by unit on the current sources. The port budgets of
+`syn/constraints.sdc` leave each unit only its own share of the period at every port, and
+between units the minimum delays are 0 on both sides, so every receiver repairs the whole hold
+window itself (see `syn/timing.rst`). `cmb_reset` holds the two reset synchronizers, so the
+reset release is timed in every layout. The reset column gives the worst slack of the release
+paths, setup at the slow corner and hold at the fast corner, from the reset ports of each unit
+and, in `cmb_reset`, from the last synchronizer flops to its outputs.
+
+Every unit with figures in the table routed with no DRC violation and no negative slack at
+either corner, and `scripts/pnr_report.py` passed each one. The least setup margin among them
+at the slow corner is +11.8 ps, in wrapper 5, which had +78.7 ps with the earlier minimum
+delays. The fabric failed, because its slot input enters 592 flops directly and, with no minimum
+input delay, its hold repair reached the flow's buffer limit with -79.5 ps left. The units
+marked "not run" have no layout on the current sources, so `make pnr` does not pass as a whole
+(see the known issues).
 
 | unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -233,6 +239,6 @@ names the target that measured each figure.
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (187,321 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +894.5 ps, hold +36.7 ps | `make synth-default` |
 | max build after synthesis (612,753 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
-| layout top with its eight macros after synthesis (122,283 cells), the same slacks | 0 or more | setup +1,143.5 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| layout top with its eight macros after synthesis (123,944 cells), the same slacks | 0 or more | setup +1,184.2 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
 | March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail | `make gate` |
