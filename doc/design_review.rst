@@ -680,8 +680,9 @@ names the test or run that covers it.
      - Minimum delays are 0 on both sides of every port between units, so
        the receiver's hold repair covers the whole hold window. Pins keep
        5 % on inputs.
-     - ``make pnr`` (hold slack per unit in the README). The fabric does not
-       meet hold under these budgets, which the known issues list.
+     - ``make pnr`` (hold slack per unit in the README). The fabric, the
+       register file and the repair controller do not meet hold under these
+       budgets, which the known issues list.
    * - LR-5
      - March C- on the netlist of the layout top, started from X. At START
        the run state of the sequencer went unknown and the run ended with

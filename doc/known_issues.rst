@@ -22,13 +22,15 @@ Timing
 Layout
 ======
 
-* ``make pnr`` does not pass on the current sources. The fabric fails at
-  clock tree synthesis. Its slot input enters the eight node registers of the
-  tree's first level directly (592 flops in the pnr build), and with no
-  minimum input delay between units the hold repair inserted 478 buffers,
-  reached the flow's buffer limit and left -79.5 ps of hold
-  (``make pnr-cmb_fabric``). With the earlier minimum input delay of 5 % the
-  fabric met hold by +10.6 ps. Minimum budgets that give the driver a share of
+* ``make pnr`` does not pass on the current sources. With no minimum input
+  delay between units, the hold repair at clock tree synthesis reached the
+  flow's buffer limit in three units and left hold violations. The fabric
+  inserted 478 buffers and kept -79.5 ps, because its slot input enters the
+  eight node registers of the tree's first level directly (592 flops in the
+  pnr build). The register file inserted 633 and kept -70.0 ps
+  (``blk_rsp_r``), and the repair controller inserted 238 and kept -66.3 ps
+  (``seal_allowed_r``). With the earlier minimum input delay of 5 % the three
+  met hold by +10.6, +6.8 and +7.6 ps. Minimum budgets that give the driver a share of
   the hold window, or a delay stage in front of the fabric's input flops,
   would need every unit laid out again.
 * The sequencer and the collector have no layout on the current sources. The

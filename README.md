@@ -178,8 +178,8 @@ and, in `cmb_reset`, from the last synchronizer flops to its outputs.
 Every unit with figures in the table routed with no DRC violation and no negative slack at
 either corner, and `scripts/pnr_report.py` passed each one. The least setup margin among them
 at the slow corner is +11.8 ps, in wrapper 5, which had +78.7 ps with the earlier minimum
-delays. The fabric failed, because its slot input enters 592 flops directly and, with no minimum
-input delay, its hold repair reached the flow's buffer limit with -79.5 ps left. The units
+delays. The fabric, the register file and the repair controller failed. With no minimum input delay
+their hold repair reached the flow's buffer limit with -79.5, -70.0 and -66.3 ps left. The units
 marked "not run" have no layout on the current sources, so `make pnr` does not pass as a whole
 (see the known issues).
 
