@@ -183,23 +183,24 @@ their hold repair reached the flow's buffer limit with -79.5, -70.0 and -66.3 ps
 marked "not run" have no layout on the current sources, so `make pnr` does not pass as a whole
 (see the known issues).
 
-| unit | sources | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed signal nets | make target |
+| unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | reset release, WC setup / BC hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_sequencer | current | 20,053 | 2,980.9 | 41.7 % | +40.8 / +35.4 | +234.2 / +36.0 | 0 | 18,909, none unrouted | `make pnr-cmb_sequencer` |
-| cmb_scheduler | current | 1,363 | 178.6 | 42.2 % | +153.2 / +10.2 | +307.6 / +51.7 | 0 | 1,223, none unrouted | `make pnr-cmb_scheduler` |
-| cmb_collector | current | 30,074 | 4,233.5 | 42.6 % | +65.0 / +48.4 | +235.3 / +26.1 | 0 | 28,774, none unrouted | `make pnr-cmb_collector` |
-| cmb_regfile | current | 3,199 | 416.1 | 45.3 % | +134.7 / +6.8 | +296.1 / +46.4 | 0 | 3,231, none unrouted | `make pnr-cmb_regfile` |
-| cmb_tap_access | current | 1,329 | 179.0 | 44.4 % | +189.4 / +74.1 (TCK +3,729.9 / +59.6) | +324.3 / +36.7 (TCK +3,875.8 / +27.5) | 0 | 1,202, none unrouted | `make pnr-cmb_tap_access` |
-| cmb_apb_slave | current | 434 | 46.1 | 59.5 % | +207.4 / +51.1 | +336.8 / +50.1 | 0 | 455, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | current | 2,380 | 383.3 | 49.2 % | +164.4 / +10.6 | +308.5 / +48.6 | 0 | 2,197, none unrouted | `make pnr-cmb_fabric` |
-| cmb_fuse_ctrl | current | 8,436 | 1,141.1 | 41.8 % | +161.7 / +31.6 | +301.8 / +46.6 | 0 | 7,978, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | current | 1,182 | 148.5 | 50.8 % | +170.6 / +7.6 | +317.2 / +31.9 | 0 | 1,254, none unrouted | `make pnr-cmb_repair_ctrl` |
-| cmb_chain_ctrl | current | 1,375 | 171.6 | 43.9 % | +151.5 / +15.0 | +306.0 / +46.7 | 0 | 1,263, none unrouted | `make pnr-cmb_chain_ctrl` |
-| cmb_chain_tree | current | 208 | 28.2 | 51.8 % | +209.9 / +51.8 | +338.3 / +45.7 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | current | 9,455 | 1,338.1 | 43.0 % | +78.1 / +27.6 | +256.2 / +27.1 | 0 | 9,160, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | current | 7,383 | 1,061.9 | 42.7 % | +111.7 / +18.8 | +275.6 / +26.3 | 0 | 7,238, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | current | 14,822 | 2,072.1 | 42.9 % | +78.7 / +34.4 | +255.8 / +28.0 | 0 | 14,400, none unrouted | `make pnr-cmb_wrapper_5` |
-| cmb_wrapper_7 | current | 11,537 | 1,627.0 | 42.8 % | +72.8 / +20.3 | +254.3 / +23.3 | 0 | 11,180, none unrouted | `make pnr-cmb_wrapper_7` |
+| cmb_reset | 30 | 2.9 | 72.1 % | +220.7 / +101.8 | +339.2 / +50.4 | +220.7 / +93.5 | 0 | 19, none unrouted | `make pnr-cmb_reset` |
+| cmb_sequencer | not run on the current sources | | | | | | | | `make pnr-cmb_sequencer` |
+| cmb_scheduler | 1,488 | 187.7 | 44.3 % | +152.4 / +14.4 | +307.5 / +7.3 | +1,227.9 / +8.3 | 0 | 1,348, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_collector | not run on the current sources | | | | | | | | `make pnr-cmb_collector` |
+| cmb_regfile | failed, hold repair at CTS stopped at the buffer limit, -70.0 ps left | | | | | | | | `make pnr-cmb_regfile` |
+| cmb_tap_access | 1,404 | 184.4 | 45.7 % | +189.2 / +9.1 (TCK +3,729.6 / +60.1) | +324.6 / +1.3 (TCK +3,875.7 / +27.9) | +1,174.6 / +1.3 | 0 | 1,277, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | 444 | 46.8 | 60.5 % | +207.5 / +16.0 | +336.8 / +10.2 | +598.1 / +10.3 | 0 | 465, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | failed, hold repair at CTS stopped at the buffer limit, -79.5 ps left | | | | | | | | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | 9,430 | 1,221.1 | 44.0 % | +160.2 / +29.3 | +301.4 / +21.9 | +507.7 / +28.6 | 0 | 8,964, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | failed, hold repair at CTS stopped at the buffer limit, -66.3 ps left | | | | | | | | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | 1,581 | 186.7 | 47.8 % | +152.6 / +10.3 | +306.6 / +4.8 | +1,319.4 / +11.2 | 0 | 1,469, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | 224 | 29.3 | 54.0 % | +210.9 / +11.1 | +338.5 / +6.4 | +1,358.4 / +6.4 | 0 | 175, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | not run on the current sources | | | | | | | | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | 8,593 | 1,150.2 | 46.3 % | +109.4 / +55.1 | +274.2 / +17.6 | +962.5 / +32.0 | 0 | 8,448, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | 16,398 | 2,187.0 | 45.2 % | +11.8 / +47.5 | +256.3 / +27.3 | +899.1 / +33.3 | 0 | 15,976, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | 12,910 | 1,727.1 | 45.4 % | +70.7 / +28.1 | +252.2 / +24.2 | +1,019.4 / +28.9 | 0 | 12,553, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
@@ -237,8 +238,8 @@ names the target that measured each figure.
 | mutant table, 66 active rows of 82 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (775 of 793), 96.3 % of branch points (907 of 942), 35 of 35 cover points hit, counted from the end of the first reset (counted from power-up as in earlier releases, the same sources give 98.7 % and 97.7 %) | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
-| default build after synthesis (187,321 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +894.5 ps, hold +36.7 ps | `make synth-default` |
-| max build after synthesis (612,753 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
+| default build after synthesis (186,946 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +909.6 ps, hold +36.7 ps | `make synth-default` |
+| max build after synthesis (612,753 cells), the same slacks, on the sources before the fuse header check, `cmb_reset` and the loop frame reset (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
 | layout top with its eight macros after synthesis (123,944 cells), the same slacks | 0 or more | setup +1,184.2 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
 | March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail | `make gate` |
