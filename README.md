@@ -159,6 +159,13 @@ CPU minutes (mutant stage 322 s), against 629 seconds and 73.7 CPU minutes befor
 runs. Most of the growth is in the tests: the new suites, the model of the no-transparent
 variant and the larger wrappers. Two cores were not measured on these sources.
 
+On the current sources one run from a fresh clone with an empty HOME ran beside four layouts
+and two syntheses on the same eight cores. Lint and elab passed (19 of 19), the tests gave
+5,177 passed and 0 failed in 4,753 s (161.9 CPU minutes) and coverage ran. The sequencer's
+PDR proof hit its 900 s time-out under that load (see the known issues), and the mutant stage
+had not finished when these figures were written. No run on an idle machine was made on these
+sources.
+
 ## Layout
 
 The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
@@ -242,4 +249,4 @@ names the target that measured each figure.
 | max build after synthesis (612,753 cells), the same slacks, on the sources before the fuse header check, `cmb_reset` and the loop frame reset (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
 | layout top with its eight macros after synthesis (123,944 cells), the same slacks | 0 or more | setup +1,184.2 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
-| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail | `make gate` |
+| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail, on the netlist of the sources with transparent runs. The run on the current netlist did not finish in the time available | `make gate` |
