@@ -241,9 +241,9 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only), 12 of 12 benches pass | `make formal` |
-| mutant table, 66 active rows of 82 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (775 of 793), 96.3 % of branch points (907 of 942), 35 of 35 cover points hit, counted from the end of the first reset (counted from power-up as in earlier releases, the same sources give 98.7 % and 97.7 %) | `make coverage` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the bridge, chain and fuse walk proofs passed in the loaded CI run and the sequencer's prove task timed out (known issues); the others were not rerun | `make formal` |
+| mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (776 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (186,946 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +909.6 ps, hold +36.7 ps | `make synth-default` |
 | max build after synthesis (612,753 cells), the same slacks, on the sources before the fuse header check, `cmb_reset` and the loop frame reset (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
