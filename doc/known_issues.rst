@@ -101,9 +101,9 @@ Formal
 * In the one CI run on the current sources, made beside layouts and
   syntheses on a loaded machine, the prove task of the sequencer proof
   (three PDR seeds) hit its 900 s time-out, and the run counts that as a
-  failure. The other proofs of that run passed. The proof was started again
-  on a less loaded machine and had not decided when this was written, so it
-  is open whether the reset loop frames slow PDR down or the load alone did.
+  failure. Run again beside fewer jobs it passed (prove 401 s, replay 73 s),
+  so the time-out came from the load, as in earlier stress runs of this
+  proof.
 
 * The rule that no error arises in a test pass is proved only within 20
   cycles of reset (the replay task of the seq proof, in which a test pass

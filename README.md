@@ -162,8 +162,9 @@ variant and the larger wrappers. Two cores were not measured on these sources.
 On the current sources one run from a fresh clone with an empty HOME ran beside four layouts
 and two syntheses on the same eight cores. Lint and elab passed (19 of 19), the tests gave
 5,177 passed and 0 failed in 4,753 s (161.9 CPU minutes) and coverage ran. The sequencer's
-PDR proof hit its 900 s time-out under that load (see the known issues), and the mutant stage
-had not finished when these figures were written. No run on an idle machine was made on these
+PDR proof hit its 900 s time-out under that load, and passed when run again beside fewer jobs
+(prove 401 s, replay 73 s, `make -C formal prove-seq`). The mutant stage had not finished when
+these figures were written. No run on an idle machine was made on these
 sources.
 
 ## Layout
@@ -204,7 +205,7 @@ marked "not run" have no layout on the current sources, so `make pnr` does not p
 | cmb_repair_ctrl | failed, hold repair at CTS stopped at the buffer limit, -66.3 ps left | | | | | | | | `make pnr-cmb_repair_ctrl` |
 | cmb_chain_ctrl | 1,581 | 186.7 | 47.8 % | +152.6 / +10.3 | +306.6 / +4.8 | +1,319.4 / +11.2 | 0 | 1,469, none unrouted | `make pnr-cmb_chain_ctrl` |
 | cmb_chain_tree | 224 | 29.3 | 54.0 % | +210.9 / +11.1 | +338.5 / +6.4 | +1,358.4 / +6.4 | 0 | 175, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | not run on the current sources | | | | | | | | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_0 | 10,837 | 1,438.9 | 46.2 % | +72.2 / +39.8 | +252.8 / +22.4 | +931.7 / +22.4 | 0 | 10,542, none unrouted | `make pnr-cmb_wrapper_0` |
 | cmb_wrapper_3 | 8,593 | 1,150.2 | 46.3 % | +109.4 / +55.1 | +274.2 / +17.6 | +962.5 / +32.0 | 0 | 8,448, none unrouted | `make pnr-cmb_wrapper_3` |
 | cmb_wrapper_5 | 16,398 | 2,187.0 | 45.2 % | +11.8 / +47.5 | +256.3 / +27.3 | +899.1 / +33.3 | 0 | 15,976, none unrouted | `make pnr-cmb_wrapper_5` |
 | cmb_wrapper_7 | 12,910 | 1,727.1 | 45.4 % | +70.7 / +28.1 | +252.2 / +24.2 | +1,019.4 / +28.9 | 0 | 12,553, none unrouted | `make pnr-cmb_wrapper_7` |
@@ -241,7 +242,7 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the bridge, chain and fuse walk proofs passed in the loaded CI run and the sequencer's prove task timed out (known issues); the others were not rerun | `make formal` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the bridge, chain and fuse walk proofs passed in the loaded CI run, the sequencer's proof timed out there and passed when run again (prove 401 s, replay 73 s); the others were not rerun | `make formal` |
 | mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (776 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
