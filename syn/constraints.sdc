@@ -23,11 +23,12 @@ if {$has_tck} {
 # which asserts a reset at any time, and are not timed.
 array set share_max {pin 0.30 reg 0.80 logic 0.30}
 
-# Between units an output may change from the clock edge on and an input takes
-# no earlier arrival than that, so the minimum budgets add up like the maximum
+# Between units the driver holds its output until 4 % of the period after the
+# clock edge (a negative minimum output delay), and the receiver takes no
+# earlier arrival than that, so the minimum budgets add up like the maximum
 # ones. Pins keep the minimum input delay stated for the block.
-array set share_min_input {pin 0.05 reg 0.0 logic 0.0}
-array set share_min_output {pin 0.0 reg 0.0 logic 0.0}
+array set share_min_input {pin 0.05 reg 0.04 logic 0.04}
+array set share_min_output {pin 0.0 reg -0.04 logic -0.04}
 
 set tap_names {i_tms i_tdi i_trst_n o_tdo o_tdo_en}
 set clock_names {i_clk i_tck}
