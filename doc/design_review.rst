@@ -178,9 +178,8 @@ in parentheses.
      - high
      - When a commit position is blank, the segment's whole span is searched
        for the commit constant. If it is found, or the span runs past the end
-       of the array, the image is corrupt and nothing is applied. LR-1 later
-       replaced the search by a length check in the header, which the four
-       flips break.
+       of the array, the image is corrupt and nothing is applied. Replaced
+       by the header length check of LR-1, which the four flips break.
      - test-fuse-load (``header_cases``, four-flip header of another length)
    * - SR-5
      - Both bridge sides reset together with a toggle handshake in which each
@@ -677,12 +676,13 @@ names the test or run that covers it.
        driver guaranteed the credit that its receivers took. A path could
        meet hold in both unit layouts and fail between them.
      - medium
-     - Minimum delays are 0 on both sides of every port between units, so
-       the receiver's hold repair covers the whole hold window. Pins keep
-       5 % on inputs.
-     - ``make pnr`` (hold slack per unit in the README). The fabric, the
-       register file and the repair controller do not meet hold under these
-       budgets, which the known issues list.
+     - Between units the driver's minimum output delay is −4 % of the
+       period and the receiver's minimum input delay 4 %, so the driver
+       holds its output for what the receiver takes and the two sides add
+       up. Pins keep 5 % on inputs and 0 on outputs (Synthesis and timing,
+       Port budgets).
+     - ``make pnr`` (hold slack per unit in the README, open layouts in the
+       known issues)
    * - LR-5
      - March C- on the netlist of the layout top, started from X. At START
        the run state of the sequencer went unknown and the run ended with
@@ -695,5 +695,5 @@ names the test or run that covers it.
      - ``make xcheck`` (both runs), ``make gate``, unit-seq, test-top
 
 The port budgets also take the clock edge at every unit's clock port as the
-same. The clock tree above the units is not laid out, so this assumption is
-listed under Timing in the known issues rather than here.
+same. The clock tree above the units is not laid out, and the known issues
+list this under Timing.

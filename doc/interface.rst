@@ -2566,9 +2566,9 @@ not blank. At each header position p:
 3. Otherwise the word must decode to a valid header (tag 0xC5B0, L at least
    7, L - 3 a multiple of 4 and bits 15:8 the length check of L), and p + L
    must not exceed 256.
-4. If the commit position p + L - 1 is blank, the segment was interrupted. It
-   is skipped without reading its other words, and the interrupted flag is
-   set. What those words hold does not matter.
+4. If the commit position p + L - 1 is blank, the segment is interrupted. It
+   is skipped without reading its other words, whatever they hold, and the
+   interrupted flag is set.
 5. Otherwise the commit word must decode to 0xF3CF3CF3, the other words of
    the segment must decode, the CRC must match, instance numbers must be
    below ``NUM_INST`` and must rise strictly from each record of the segment
@@ -2669,11 +2669,9 @@ passes when it decodes to its target data with every target bit set. Bits
 still at 0 are pulsed again up to ``FUSE_RETRY[11:8]`` more times, and only
 while no set bit lies outside the target, apart from one stray bit that the
 blank word already had. A word that still fails ends the command with
-"verify failed", and the commit word is not written, so the next load skips
-the segment as interrupted. A segment whose commit position is blank is
-skipped whatever its other words hold, so a PROGRAM that fails or is cut
-before its commit word leaves the segments before it applied, and the next
-PROGRAM appends after it.
+"verify failed", and the commit word is not written. The next load skips
+the segment as interrupted (step 4 of `Load`_) and still applies the
+segments before it, and the next PROGRAM appends after it.
 
 A word is voided by pulsing every bit that reads 0. Bits still at 0 are pulsed
 again up to ``FUSE_RETRY[11:8]`` more times until the word reads all ones. If

@@ -102,8 +102,7 @@ Formal
   syntheses on a loaded machine, the prove task of the sequencer proof
   (three PDR seeds) hit its 900 s time-out, and the run counts that as a
   failure. Run again beside fewer jobs it passed (prove 401 s, replay 73 s),
-  so the time-out came from the load, as in earlier stress runs of this
-  proof.
+  so the time-out came from the load (Verification, Formal proofs).
 
 * The rule that no error arises in a test pass is proved only within 20
   cycles of reset (the replay task of the seq proof, in which a test pass
@@ -125,15 +124,14 @@ Mutants
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
 
-* The eqy proofs of the wrapper mutants M18 and M23 now cover instance 0 of
-  the default build for M23 and instances 0 and 2 for M18, where they covered
-  instances 0, 2 and 6 of both. The clear that M18 and M23 change now also
-  seeds the lane signatures of transparent runs, so the partition of the word
-  return holds both signatures of every lane and only PDR decides it. On
-  instance 6 (M18) and instances 2 and 6 (M23) PDR ran from 5 to more than 18
-  minutes, or stalled in a CI run, so those proofs were dropped to keep the
-  mutant stage decided. The other instances differ in data-path parameters
-  only and are not proved.
+* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0 and 2
+  of the default build for M18 and instance 0 for M23. The clear that M18 and
+  M23 change also seeds the lane signatures of transparent runs, so the
+  partition of the word return holds both signatures of every lane and only
+  PDR decides it. On instance 6 (M18) and instances 2 and 6 (M23) PDR ran
+  from 5 to more than 18 minutes, or stalled in a CI run, so those instances
+  have no proof, which keeps the mutant stage decided. The other instances
+  differ in data-path parameters only and are not proved either.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
   kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,

@@ -435,16 +435,15 @@ test-chain-reset, test-retest-abort, test-trans, test-trans-abort and
 test-trans-reset, and of the layout top from test-pnr. Line and branch counts
 start when the first reset of a model ends, and a cover point counts only
 after the first reset of its clock domain, because the flops start from
-random values. Earlier runs counted the cycles before that reset, and those
-alone had hit ``c_fuse_pulse_cut`` and four TAP states. test-fuse-cut now
-cuts a program pulse with a core reset (``program_cut_in_pulse``), which
-hits it.
+random values. ``c_fuse_pulse_cut`` is hit after that reset by
+test-fuse-cut, which cuts a program pulse with a core reset
+(``program_cut_in_pulse``).
 
-On the sources before the fuse header length check and ``cmb_reset`` the
-run measured 97.7 % of the line points (775 of 793) and 96.3 % of the branch
-points (907 of 942). The transparent run logic of the sequencer, element
-engine, fetch, wrapper, compare and content register was fully covered, and
-all 35 cover points below were hit.
+On the current sources ``make coverage`` measures 97.7 % of the line points
+(776 of 794) and 96.3 % of the branch points (909 of 944), and all 35 cover
+points below are hit. On the sources before the fuse header length check
+and ``cmb_reset`` the transparent run logic of the sequencer, element engine,
+fetch, wrapper, compare and content register was fully covered.
 
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):
@@ -1036,11 +1035,11 @@ invariants itself, and k-induction (``smtbmc``) where the wrapper states them
 as assertions of their own. A proof passes only when sby reports PASS. A
 counterexample, an induction that does not close, an error and the 900 s
 time-out all fail the target. With two jobs the whole target takes a few
-minutes on an idle machine. The bridge proof once ran past an earlier
-240 s time-out beside a loaded test stage, so the time-out leaves room for
-that. PDR gives each property a share of wall time, so under load a single
-run of the seq proof once stalled on the budget property until the time-out.
-That proof now runs three seeds side by side.
+minutes on an idle machine. Beside a loaded test stage the bridge proof can
+take more than 240 s, and the time-out leaves room for that. PDR gives each
+property a share of wall time, and under load a single PDR run of the seq
+proof can stall on the budget property until the time-out, so that proof
+runs three seeds side by side.
 
 .. list-table::
    :header-rows: 1

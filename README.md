@@ -1,8 +1,8 @@
 # Coesfeld-MBIST
 
-Release 1.0, the version field of the ID register (0x434D4210), with transparent runs added
-since: March on live memories that leaves every word as it found it, checked by signatures.
-The layout table below names the sources of each unit's layout.
+The ID register reads release 1.0 in its version field (0x434D4210). The sources also hold
+transparent runs beyond that release, in which March tests live memories, leaves every word as
+it found it and checks the result by signatures.
 
 Coesfeld-MBIST is a programmable memory built-in self-test and repair block in SystemVerilog.
 One microcoded controller tests up to 32 SRAM instances of mixed shapes, each up to 64K words
