@@ -161,7 +161,7 @@ module cmb_seq_loop
 
   // The depth register alone says which frames are live. The frames are reset
   // as well, because the top frame feeds the loop outputs while the stack is
-  // empty, and an unknown frame there made the netlist's run state unknown.
+  // empty, and an unknown frame there leaves the netlist's run state unknown.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned slot = 0; slot < LOOP_DEPTH; slot++) begin

@@ -716,7 +716,7 @@ void test_header_cases() {
   int tried = 0;
 
   // SR-4: two segments of length 7, the second with the codeword of length 15,
-  // whose length check no longer matches
+  // whose length check does not match
   TestImage sr4;
   sr4.segments = {{{3, RepairWord()}}, {{3, RepairWord()}}};
   sr4.segments[0][0].repair.cols[0] = {true, 1};
