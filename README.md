@@ -1,6 +1,6 @@
 # Coesfeld-MBIST
 
-The ID register reads release 1.0 in its version field (0x434D4210). The sources also hold
+The version field of the ID register reads release 1.0 (ID 0x434D4210). The sources also hold
 transparent runs beyond that release, in which March tests live memories, leaves every word as
 it found it and checks the result by signatures.
 
