@@ -305,10 +305,10 @@ test-trans-campaign:
 	$(call run_suite,test-trans-campaign,campaign_trans_rtl,--jobs $(JOBS))
 
 # Fuse image model in plain C++, fuse controller at the top of the default build
-$(BUILD_DIR)/tb/fuse_image/fuse_image: dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp \
+$(BUILD_DIR)/tb/fuse_image/fuse_image: include/cmb_regs.h dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp \
   $(wildcard dv/model/*.h) dv/tests/model/test_fuse_image.cpp
 	@mkdir -p $(@D)
-	$(CXX_TEST) dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp dv/tests/model/test_fuse_image.cpp \
+	$(CXX_TEST) -Iinclude dv/model/cmb_mem_model.cpp dv/model/cmb_fuse_image.cpp dv/tests/model/test_fuse_image.cpp \
 	  -o $@ || { echo "BUILD FAILED fuse_image"; exit 1; }
 
 $(eval $(call tb_rule,fuse_top,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/tests/top/cmb_fuse_test.cpp))

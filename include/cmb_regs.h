@@ -428,8 +428,23 @@
 #define CMB_FUSE_CHECK_W          7u
 #define CMB_FUSE_COMMIT           0xF3CF3CF3u
 #define CMB_FUSE_HEADER_TAG       0xC5B0u
-#define CMB_FUSE_HEADER(len)      (((uint32_t)CMB_FUSE_HEADER_TAG << 16) | ((uint32_t)(len) & 0xFFu))
+#define CMB_FUSE_HEADER_CHECK_SHIFT 8u
+#define CMB_FUSE_HEADER_CHECK_MASK (0xFFu << CMB_FUSE_HEADER_CHECK_SHIFT)
 #define CMB_FUSE_HEADER_LEN(hdr)  ((uint32_t)(hdr) & 0xFFu)
+#define CMB_CRC8_POLY             0x07u /* CRC-8/SMBUS */
+
+/* Length check of a header, CRC-8/SMBUS of the length byte */
+static inline uint32_t cmb_fuse_length_check(uint32_t len) {
+  uint32_t crc = len & 0xFFu;
+  for (int bit = 0; bit < 8; ++bit) {
+    crc = ((crc << 1) ^ ((crc & 0x80u) ? CMB_CRC8_POLY : 0u)) & 0xFFu;
+  }
+  return crc;
+}
+
+#define CMB_FUSE_HEADER(len)                                            \
+  (((uint32_t)CMB_FUSE_HEADER_TAG << 16) |                              \
+   (cmb_fuse_length_check(len) << CMB_FUSE_HEADER_CHECK_SHIFT) | ((uint32_t)(len) & 0xFFu))
 #define CMB_FUSE_REC_WORDS        4u
 #define CMB_FUSE_SEG_LEN(records) (CMB_FUSE_REC_WORDS * (uint32_t)(records) + 3u)
 #define CMB_CRC32C_POLY           0x1EDC6F41u

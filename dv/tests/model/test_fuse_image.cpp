@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "cmb_fuse_image.h"
+#include "cmb_regs.h"
 
 using namespace cmb;
 using namespace cmb::fuse;
@@ -60,6 +61,16 @@ void test_crc() {
   std::snprintf(line, sizeof(line), "CRC-8 of \"123456789\" 0x%02X, expected 0xF4", check8);
   check(check8 == 0xF4, line);
   check(length_check(7) == 0x15 && header_data(7) == 0xC5B01507, "length check of L = 7");
+}
+
+// Software header of include/cmb_regs.h for every length byte
+void test_software_header() {
+  for (uint32_t length = 0; length < 256; ++length) {
+    check(CMB_FUSE_HEADER(length) == header_data(length),
+          "CMB_FUSE_HEADER(" + std::to_string(length) + ") differs from the model");
+    check(CMB_FUSE_HEADER_LEN(CMB_FUSE_HEADER(length)) == length,
+          "CMB_FUSE_HEADER_LEN of length " + std::to_string(length));
+  }
 }
 
 // Valid headers lie at least six bits apart, so one to four flips in a valid
@@ -389,6 +400,7 @@ void test_cycle_bounds() {
 int main() {
   const std::vector<std::pair<std::string, std::function<void()>>> tests = {
       {"crc_check_value", test_crc},
+      {"software_header", test_software_header},
       {"header_distance", test_header_distance},
       {"worked_example", test_worked_example},
       {"hsiao_columns", test_columns},
