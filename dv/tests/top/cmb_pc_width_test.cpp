@@ -695,6 +695,525 @@ void test_pc_range() {
   expect_pc(*h, rom_span(kSrcSet, 5).end_pc, "after the built-in set with alg 5");
 }
 
+// STOPS WITH A STATED PC
+// Each case follows the marker run, so its own run must rewrite PC. The error
+// code comes from the specification and must agree with the model, which also
+// gives STEPS.
+struct StopCase {
+  std::string name;
+  uint32_t mode;
+  uint32_t sel;
+  uint32_t budget;                // TOGGLE_BUDGET
+  uint32_t step_budget;
+  std::vector<uint64_t> program;  // store runs only
+  uint32_t code;
+  uint32_t end_pc;
+};
+
+constexpr uint32_t kOpen = 1u << 6;   // instance 6, 256 words
+constexpr uint32_t kSplit = 0x48;     // instances 3 and 6, a group each at a budget of 4
+constexpr uint32_t kSplitBudget = 4;
+constexpr uint32_t kFullBudget = 0xFFFF;
+constexpr uint32_t kStepReset = 0x00100000;  // STEP_BUDGET reset value
+constexpr uint32_t kTransStore = kSrcUcode | kModeTransparentBit;
+
+uint64_t stop_case_bound(Harness& h, const StopCase& item) {
+  RunConfig config = make_config(h, item.mode, item.sel, item.program, item.budget);
+  config.step_budget = item.step_budget;
+  const uint64_t passes = (item.mode & kModeRetestBit) ? 2 : 1;
+  return passes * run_bound(predict(h, config)) + 2000;
+}
+
+void run_stop_case(Harness& h, const StopCase& item) {
+  const std::string& name = item.name;
+  RunConfig config = make_config(h, item.mode, item.sel, item.program, item.budget);
+  config.step_budget = item.step_budget;
+  const RunOutcome want = predict(h, config);
+  const bool retest = (item.mode & kModeRetestBit) != 0;
+  check(want.err_code == item.code, "%s: model error code %u, expected %u", name.c_str(), want.err_code, item.code);
+  check(item.end_pc != kMarkerPc, "%s: expected PC equals the marker's", name.c_str());
+
+  run_marker(h);
+  if ((item.mode & 3) == kSrcUcode) check(!h.load_ucode(item.program), "%s: load refused", name.c_str());
+  const uint64_t start = start_run(h, item.mode, item.sel, item.budget, item.step_budget);
+  const RunResult result = h.wait_done(stop_case_bound(h, item), start);
+  check(!result.timeout, "%s: run did not end", name.c_str());
+
+  const uint32_t error = item.code != kErrNone ? kStError | (item.code << 8) : 0;
+  const uint32_t fail = want.inst_fail != 0 && !retest ? kStFail : 0;
+  check((result.status & kStRunBits) == (kStReady | kStDone | error | fail), "%s: STATUS 0x%08x, expected 0x%08x",
+        name.c_str(), result.status, kStReady | kStDone | error | fail);
+  check(retest || result.steps == want.steps, "%s: STEPS %u, model %u", name.c_str(), result.steps, want.steps);
+  if (item.code != kErrNone && want.groups.size() > 1) {
+    const uint32_t group = read_ok(h, Master::kApb, kGroup);
+    check(group == want.groups.front(), "%s: GROUP 0x%02x, expected the first group 0x%02x", name.c_str(), group,
+          want.groups.front());
+  }
+  expect_pc(h, item.end_pc, name + ", after the run");
+  note("%s: STATUS 0x%08x, STEPS %u, RUN_CYCLES %u", name.c_str(), result.status, result.steps, result.run_cycles);
+}
+
+void run_stop_cases(Harness& h, const std::vector<StopCase>& cases) {
+  uint64_t cycles = 0;
+  for (const StopCase& item : cases) cycles += stop_case_bound(h, item) + 4000;
+  arm(h, case_bound(2 * cycles));
+  for (const StopCase& item : cases) run_stop_case(h, item);
+}
+
+// Normal ends that the other cases leave out: the END entries of the ROM table,
+// transparent runs, two groups and a repair and retest run
+void test_pc_end_sources() {
+  auto h = make_harness(408, case_bound(0));
+  two_groups(*h, kSplit, kSplitBudget);
+  const std::vector<uint64_t> frames = {rep_begin(1), bg_begin((1u << kSolid) | (1u << kChecker)),
+                                        element(false, false, kLinear, 0, {kR0, kW1}),
+                                        element(false, false, kLinear, 0, {kR1, kW0}), end()};
+  const uint32_t trans_march = mode_of(kSrcOne, kAlgTransMarchC) | kModeTransparentBit;
+  const std::vector<StopCase> cases = {
+      {"March RAW", mode_of(kSrcOne, 1), kOpen, kFullBudget, kStepReset, {}, kErrNone, pc_word(13, 0)},
+      {"address decoder", mode_of(kSrcOne, 3), kOpen, kFullBudget, kStepReset, {}, kErrNone, pc_word(54, 0)},
+      {"algorithm 4, not transparent", mode_of(kSrcOne, 4), kOpen, kFullBudget, kStepReset, {}, kErrNone,
+       pc_word(6, 0)},
+      {"transparent March C-", trans_march, kOpen, kFullBudget, kStepReset, {}, kErrNone, pc_word(6, 0)},
+      {"transparent March C-, two groups", trans_march, kSplit, kSplitBudget, kStepReset, {}, kErrNone, pc_word(6, 0)},
+      {"built-in set, two groups", mode_of(kSrcSet), kSplit, kSplitBudget, kStepReset, {}, kErrNone, pc_word(54, 0)},
+      {"checkerboard, two groups", mode_of(kSrcOne, 2), kSplit, kSplitBudget, kStepReset, {}, kErrNone,
+       pc_word(20, 0)},
+      {"transparent store, frames left at END", kTransStore, kOpen, kFullBudget, kStepReset, frames, kErrNone,
+       pc_word(4, 2)},
+      {"transparent store, two groups", kTransStore, kSplit, kSplitBudget, kStepReset, frames, kErrNone, pc_word(4, 2)},
+      {"March C- with repair and retest", kMarchCm | kModeRetestBit, kOpen, kFullBudget, kStepReset, {}, kErrNone,
+       pc_word(6, 0)},
+  };
+  run_stop_cases(*h, cases);
+}
+
+// Errors 1, 3, 5 and 6 where the other cases do not reach them, each at the
+// entry and depth of the instruction that was not executed
+void test_pc_error_codes() {
+  auto h = make_harness(409, case_bound(0));
+  two_groups(*h, kSplit, kSplitBudget);
+  const uint64_t w0 = element(false, false, kLinear, 0, {kW0});
+  const uint64_t r0 = element(false, false, kLinear, 0, {kR0});
+  const uint64_t solid = bg_begin(1u << kSolid);
+  const uint32_t store = mode_of(kSrcUcode);
+  const uint32_t trans_march = mode_of(kSrcOne, kAlgTransMarchC) | kModeTransparentBit;
+  const std::vector<uint64_t> loops = {rep_begin(0), solid, w0, r0, end()};
+  const std::vector<StopCase> cases = {
+      {"opcode 0x7 at depth 2", store, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), solid, w0, pause(0), illegal_opcode(), end()}, kErrIllegal, pc_word(4, 2)},
+      {"opcode 0xF at depth 1", store, kOpen, kFullBudget, kStepReset, {solid, w0, uint64_t(0xF) << 44, end()},
+       kErrIllegal, pc_word(2, 1)},
+      {"element mode 3", store, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), w0, element(false, false, 3, 0, {kR0}), end()}, kErrIllegal, pc_word(2, 1)},
+      {"empty background mask", store, kOpen, kFullBudget, kStepReset, {rep_begin(0), w0, bg_begin(0), end()},
+       kErrIllegal, pc_word(2, 1)},
+      {"empty mask as a fifth frame", store, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), solid, rep_begin(0), solid, bg_begin(0), end()}, kErrIllegal, pc_word(4, 4)},
+      {"REP_END on an empty stack", store, kOpen, kFullBudget, kStepReset, {w0, rep_end(), end()}, kErrUnderflow,
+       pc_word(1, 0)},
+      {"BG_END after the loop closed", store, kOpen, kFullBudget, kStepReset,
+       {rep_begin(1), w0, rep_end(), bg_end(), end()}, kErrUnderflow, pc_word(3, 0)},
+      {"step budget 0, store", store, kOpen, kFullBudget, 0, loops, kErrStepBudget, 0},
+      {"step budget 2, two groups", store, kSplit, kSplitBudget, 2, loops, kErrStepBudget, pc_word(2, 2)},
+      {"step budget 0, checkerboard", mode_of(kSrcOne, 2), kOpen, kFullBudget, 0, {}, kErrStepBudget,
+       pc_word(14, 0)},
+      {"step budget 3, checkerboard", mode_of(kSrcOne, 2), kOpen, kFullBudget, 3, {}, kErrStepBudget,
+       pc_word(17, 1)},
+      {"step budget 7, built-in set", mode_of(kSrcSet), kOpen, kFullBudget, 7, {}, kErrStepBudget, pc_word(7, 0)},
+      {"step budget 0, transparent March C-", trans_march, kOpen, kFullBudget, 0, {}, kErrStepBudget,
+       pc_word(1, 0)},
+      {"step budget 5, transparent March C-", trans_march, kOpen, kFullBudget, 5, {}, kErrStepBudget,
+       pc_word(6, 0)},
+      {"no instance, store", store, 0, kFullBudget, kStepReset, loops, kErrNoInstance, 0},
+      {"no instance, built-in set", mode_of(kSrcSet), 0, kFullBudget, kStepReset, {}, kErrNoInstance, 0},
+      {"no instance, March C-", kMarchCm, 0, kFullBudget, kStepReset, {}, kErrNoInstance, 0},
+      {"no instance, transparent store", kTransStore, 0, kFullBudget, kStepReset, loops, kErrNoInstance, 0},
+  };
+  run_stop_cases(*h, cases);
+
+  // A ROM run executes no instruction, and its START clears PC
+  const RomShape& rom = h->rom_shape(0);
+  arm(*h, case_bound(4 * uint64_t(rom.depth) + 4000));
+  run_marker(*h);
+  write_ok(*h, Master::kApb, kMode, mode_of(kSrcRom));
+  const uint64_t start = apb_write_cycle(*h, kCtrl, kStart);
+  check(start != 0, "ROM run: START refused");
+  const RunResult result = h->wait_done(4 * uint64_t(rom.depth) + 2000, start);
+  check(!result.timeout && (result.status & (kStDone | kStError | kStAborted)) == kStDone, "ROM run: STATUS 0x%08x",
+        result.status);
+  expect_pc(*h, 0, "after a ROM run");
+}
+
+// Program rules 7 to 9 in the prediction pass, where the breaking instruction
+// is not executed
+void test_pc_rule_errors() {
+  auto h = make_harness(410, case_bound(0));
+  two_groups(*h, kSplit, kSplitBudget);
+  const uint64_t up = element(false, false, kLinear, 0, {kR0, kW1});
+  const uint64_t back = element(false, false, kLinear, 0, {kR1, kW0});
+  const uint32_t t = kModeTransparentBit;
+  std::vector<StopCase> cases = {
+      {"built-in set, transparent", mode_of(kSrcSet) | t, kOpen, kFullBudget, kStepReset, {}, kErrTransFirstOp, 0},
+      {"March C-, transparent", kMarchCm | t, kOpen, kFullBudget, kStepReset, {}, kErrTransFirstOp, 0},
+      {"March C-, transparent, two groups", kMarchCm | t, kSplit, kSplitBudget, kStepReset, {}, kErrTransFirstOp, 0},
+      {"March RAW, transparent", mode_of(kSrcOne, 1) | t, kOpen, kFullBudget, kStepReset, {}, kErrTransFirstOp,
+       pc_word(7, 0)},
+      {"checkerboard, transparent", mode_of(kSrcOne, 2) | t, kOpen, kFullBudget, kStepReset, {}, kErrTransFirstOp,
+       pc_word(15, 1)},
+      {"address decoder, transparent", mode_of(kSrcOne, 3) | t, kOpen, kFullBudget, kStepReset, {}, kErrTransFirstOp,
+       pc_word(21, 0)},
+      {"rule 7 at depth 2", kTransStore, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), bg_begin(1u << kSolid), up, back, element(false, false, kLinear, 0, {kW0, kR0}), end()},
+       kErrTransFirstOp, pc_word(4, 2)},
+      {"rule 8 at depth 1", kTransStore, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), up, element(false, false, kLinear, 0, {kR0}), end()}, kErrTransPolarity, pc_word(2, 1)},
+      {"rule 8, two groups", kTransStore, kSplit, kSplitBudget, kStepReset,
+       {rep_begin(0), up, element(false, false, kLinear, 0, {kR0}), end()}, kErrTransPolarity, pc_word(2, 1)},
+      {"rule 9 at REP_END", kTransStore, kOpen, kFullBudget, kStepReset, {rep_begin(1), up, rep_end(), end()},
+       kErrTransState, pc_word(2, 1)},
+      {"rule 9 at BG_BEGIN", kTransStore, kOpen, kFullBudget, kStepReset, {up, bg_begin(1u << kSolid), back, end()},
+       kErrTransState, pc_word(1, 0)},
+      {"rule 9 at END", kTransStore, kOpen, kFullBudget, kStepReset,
+       {rep_begin(0), up, back, rep_end(), pause(0), up, end()}, kErrTransState, pc_word(6, 0)},
+  };
+  run_stop_cases(*h, cases);
+}
+
+// ABORTS IN AN ELEMENT
+// Accesses of one instance to each element of a straight program (no loop runs
+// twice), with the entry and depth, in the order of a run that is not transparent
+std::vector<RomElement> straight_elements(const InstShape& shape, const std::vector<uint64_t>& words) {
+  std::vector<RomElement> elements;
+  uint32_t depth = 0;
+  for (uint32_t entry = 0; entry < words.size(); ++entry) {
+    const uint64_t word = words[entry];
+    const uint32_t opcode = static_cast<uint32_t>(word >> 44) & 0xF;
+    if (opcode == kEnd) break;
+    if (opcode == kElement) {
+      uint64_t per_address = 0;
+      for (uint32_t j = 0; j <= ((word >> 33) & 7u); ++j) {
+        const uint32_t kind = (word >> (3 * j + 1)) & 3u;
+        if (kind != kIdle) per_address += kind == kWrite ? ((word >> 25) & 0xFFu) + 1 : 1;
+      }
+      elements.push_back({entry, depth, per_address * own_length(shape, (word >> 40) & 3u)});
+    }
+    if (opcode == kBgBegin || opcode == kRepBegin) ++depth;
+    if ((opcode == kBgEnd || opcode == kRepEnd) && depth > 0) --depth;
+  }
+  return elements;
+}
+
+// An ABORT written once `lead` accesses of element `index` have reached instance
+// inst must stop the run inside that element, with PC at its entry and depth
+constexpr uint64_t kAbortLead = 64;
+
+void abort_in_element(Harness& h, AccessCount& count, const std::string& name, uint32_t mode, uint32_t sel,
+                      uint32_t budget, int inst, const std::vector<RomElement>& elements, size_t index,
+                      uint64_t before, Master via) {
+  const RomElement& element = elements[index];
+  check(element.accesses >= 4 * kAbortLead, "%s: element at entry %u has only %llu accesses", name.c_str(),
+        element.entry, static_cast<unsigned long long>(element.accesses));
+  const uint64_t bound = 4 * (before + element.accesses) + 4000;
+  arm(h, case_bound(bound));
+
+  count.clear();
+  count.on = true;
+  const uint64_t start = start_run(h, mode, sel, budget);
+  const uint64_t at = before + kAbortLead;
+  h.run_until([&] { return count.accesses[inst] >= at; }, bound);
+  write_ok(h, via, kCtrl, kAbort);
+  const RunResult result = h.wait_done(bound, start);
+  count.on = false;
+
+  check(!result.timeout && (result.status & (kStDone | kStError | kStAborted)) == (kStDone | kStAborted),
+        "%s: STATUS 0x%08x, expected done and aborted", name.c_str(), result.status);
+  const uint64_t seen = count.accesses[inst];
+  check(seen > at && seen < before + element.accesses,
+        "%s: %llu accesses on instance %d, the element at entry %u spans %llu to %llu", name.c_str(),
+        static_cast<unsigned long long>(seen), inst, element.entry, static_cast<unsigned long long>(before),
+        static_cast<unsigned long long>(before + element.accesses));
+  expect_pc(h, pc_word(element.entry, element.depth), name + ", ABORT via " + master_name(via));
+  note("%s: ABORT after %llu of %llu accesses of the element at entry %u", name.c_str(),
+       static_cast<unsigned long long>(seen - before), static_cast<unsigned long long>(element.accesses),
+       element.entry);
+}
+
+uint64_t accesses_before(const std::vector<RomElement>& elements, size_t index) {
+  uint64_t before = 0;
+  for (size_t e = 0; e < index; ++e) before += elements[e].accesses;
+  return before;
+}
+
+void test_pc_abort_element() {
+  auto h = make_harness(414, case_bound(0));
+  AccessCount count(*h);
+  const int inst = 6;
+  const InstShape& shape = h->shape(inst);
+
+  // Built-in runs, the ROM entry of the element
+  struct Source {
+    const char* name;
+    uint32_t src;
+    uint32_t alg;
+    uint32_t entry;
+  };
+  const Source sources[] = {
+      {"March C-", kSrcOne, 0, 3},
+      {"March RAW", kSrcOne, 1, 10},
+      {"checkerboard", kSrcOne, 2, 17},
+      {"address decoder", kSrcOne, 3, 30},
+      {"built-in set", kSrcSet, 0, 16},
+      {"algorithm 4, not transparent", kSrcOne, 4, 4},
+  };
+  for (const Source& source : sources) {
+    // Algorithm 4 outside a transparent run runs the March C- entries 1 to 6
+    const bool trimmed = source.src == kSrcOne && source.alg == kAlgTransMarchC;
+    std::vector<RomElement> elements = rom_elements(shape, source.src, trimmed ? 0 : source.alg);
+    if (trimmed) elements.erase(elements.begin());
+    size_t index = 0;
+    while (index < elements.size() && elements[index].entry != source.entry) ++index;
+    check(index < elements.size(), "%s: no element at entry %u", source.name, source.entry);
+    if (index == elements.size()) continue;
+    abort_in_element(*h, count, source.name, mode_of(source.src, source.alg), kOpen, kFullBudget, inst, elements,
+                     index, accesses_before(elements, index), Master::kApb);
+  }
+
+  // A TAP ABORT needs a longer element, so checkerboard runs on instance 0
+  {
+    const std::vector<RomElement> elements = rom_elements(h->shape(0), kSrcOne, 2);
+    abort_in_element(*h, count, "checkerboard on instance 0", mode_of(kSrcOne, 2), 1u, kFullBudget, 0, elements, 0,
+                     0, Master::kTap);
+  }
+
+  // Store runs at depth 2, alone and in the second of two groups
+  const std::vector<uint64_t> program = {
+      rep_begin(0), bg_begin(1u << kSolid), element(false, false, kLinear, 0, {kW0}), pause(0),
+      element(false, false, kLinear, 0, {kR0, kW1, kR1, kW0, kR0, kW1, kR1, kW0}), end()};
+  check(!h->load_ucode(program), "store program: load refused");
+  const std::vector<RomElement> elements = straight_elements(shape, program);
+  abort_in_element(*h, count, "store at depth 2", mode_of(kSrcUcode), kOpen, kFullBudget, inst, elements, 1,
+                   elements[0].accesses, Master::kApb);
+
+  const std::vector<uint32_t> groups = two_groups(*h, kSplit, kSplitBudget);
+  check(groups.size() == 2 && groups[1] == kOpen, "second group 0x%02x, expected instance 6 alone",
+        groups.size() == 2 ? groups[1] : 0);
+  abort_in_element(*h, count, "store, second group", mode_of(kSrcUcode), kSplit, kSplitBudget, inst, elements, 1,
+                   elements[0].accesses, Master::kApb);
+  const uint32_t group = read_ok(*h, Master::kApb, kGroup);
+  check(group == kOpen, "store, second group: GROUP 0x%02x after the ABORT, expected 0x%02x", group, kOpen);
+
+  // Transparent March C- in its prediction pass, which reads once per address
+  // and element, so the ABORT lands in the element at entry 3
+  std::vector<RomElement> reads;
+  for (uint32_t entry = 1; entry <= 5; ++entry) reads.push_back({entry, 0, shape.depth});
+  abort_in_element(*h, count, "transparent March C-, prediction pass",
+                   mode_of(kSrcOne, kAlgTransMarchC) | kModeTransparentBit, kOpen, kFullBudget, inst, reads, 2,
+                   2ull * shape.depth, Master::kApb);
+  check(count.writes[inst] == 0, "prediction pass ABORT: %llu writes",
+        static_cast<unsigned long long>(count.writes[inst]));
+}
+
+// HELD ABORT IN A TEST PASS
+// PC shows the entry of the element after which the ABORT took effect, or of
+// the instruction at which it took effect at once. The accesses tell where the
+// test pass stopped.
+struct HeldCase {
+  std::string name;
+  uint32_t mode;
+  std::vector<uint64_t> program;  // store runs only
+  uint64_t abort_at;              // accesses of the instance before the ABORT is written
+  uint64_t settle;                // cycles after that before it is written
+  uint64_t total;                 // accesses at the end of the run
+  uint32_t end_pc;
+};
+
+void run_held_case(Harness& h, AccessCount& count, int inst, const HeldCase& item) {
+  const std::string& name = item.name;
+  RunConfig config = make_config(h, item.mode, 1u << inst, item.program);
+  const RunOutcome want = predict(h, config);
+  const uint64_t bound = 2 * run_bound(want) + 4000;
+  arm(h, case_bound(bound));
+  if ((item.mode & 3) == kSrcUcode) check(!h.load_ucode(item.program), "%s: load refused", name.c_str());
+  count.clear();
+  count.on = true;
+  const uint64_t start = start_run(h, item.mode, 1u << inst);
+  h.run_until([&] { return count.accesses[inst] >= item.abort_at; }, bound);
+  h.clock(item.settle);
+  write_ok(h, Master::kApb, kCtrl, kAbort);
+  const RunResult result = h.wait_done(bound, start);
+  count.on = false;
+  check(!result.timeout && (result.status & kStRunBits) == (kStReady | kStDone | kStAborted),
+        "%s: STATUS 0x%08x, expected done and aborted alone", name.c_str(), result.status);
+  check(count.accesses[inst] == item.total, "%s: %llu accesses, expected %llu", name.c_str(),
+        static_cast<unsigned long long>(count.accesses[inst]), static_cast<unsigned long long>(item.total));
+  expect_pc(h, item.end_pc, name + ", after the held ABORT");
+}
+
+void test_pc_abort_held() {
+  auto h = make_harness(415, case_bound(0));
+  AccessCount count(*h);
+  const int inst = 6;
+  const uint64_t n = h->shape(inst).depth;
+  for (int i = 0; i < h->num_inst(); ++i) h->mem(i).fill_random(0x5EED0415u + i);
+
+  // Transparent March C-: the prediction pass reads 5N times, the test pass
+  // elements at entries 1 to 4 make 2N accesses each and entry 5 makes N
+  const uint32_t march = mode_of(kSrcOne, kAlgTransMarchC) | kModeTransparentBit;
+  const uint64_t before = 5 * n;
+  const uint64_t lead = kAbortLead;
+  std::vector<HeldCase> cases = {
+      {"ABORT in entry 1, s = 1 after it", march, {}, before + lead, 0, before + 4 * n, pc_word(2, 0)},
+      {"ABORT in entry 2", march, {}, before + 2 * n + lead, 0, before + 4 * n, pc_word(2, 0)},
+      {"ABORT in entry 3, s = 1 after it", march, {}, before + 4 * n + lead, 0, before + 8 * n, pc_word(4, 0)},
+      {"ABORT in entry 5, the last element", march, {}, before + 8 * n + lead, 0, before + 9 * n, pc_word(5, 0)},
+  };
+
+  // A pause with s = 0 takes the ABORT at once, and one with s = 1 ends at once
+  // and lets the next element restore the memory, inside a loop that would run
+  // again
+  const uint64_t up = element(false, false, kLinear, 0, {kR0, kW1});
+  const uint64_t back = element(false, false, kLinear, 0, {kR1, kW0});
+  const uint64_t final_read = element(false, false, kLinear, 0, {kR0});
+  cases.push_back({"ABORT in a pause with s = 0", kTransStore, {up, back, pause(kLongPause), final_read, end()},
+                   3 * n + 4 * n, kLead, 3 * n + 4 * n, pc_word(2, 0)});
+  cases.push_back({"ABORT in a pause with s = 1 inside a loop", kTransStore,
+                   {rep_begin(1), up, pause(kLongPause), back, rep_end(), end()}, 4 * n + 2 * n, kLead,
+                   4 * n + 4 * n, pc_word(3, 1)});
+  for (const HeldCase& item : cases) run_held_case(*h, count, inst, item);
+}
+
+// STOP MODE
+// A stuck-at cell read early in a long element stops the run there. PC keeps
+// that element while stopped and after an ABORT, and a resumed run ends at END.
+void test_pc_stop_mode() {
+  auto h = make_harness(416, case_bound(0));
+  const int inst = 6;
+  const InstShape& shape = h->shape(inst);
+  const uint32_t addr = static_cast<uint32_t>(element_address(shape, kLinear, false, false, 0, 10));
+  h->mem(inst).add_fault(saf(addr, 0, true));
+  const std::vector<uint64_t> program = {rep_begin(0), bg_begin(1u << kSolid),
+                                         element(false, false, kLinear, 0, {kW0}), pause(0),
+                                         element(false, false, kLinear, 0, {kR0}), end()};
+  check(!h->load_ucode(program), "load refused");
+  const uint32_t mode = mode_of(kSrcUcode) | stop_bits(0);
+  const RunOutcome want = predict(*h, make_config(*h, mode, 1u << inst, program));
+  check(want.fails.size() == 1, "model: %zu fails, expected 1", want.fails.size());
+  const uint64_t bound = 2 * run_bound(want) + 20000;
+  arm(*h, case_bound(4 * bound));
+
+  auto wait_stopped = [&](const char* when) {
+    const uint64_t end = h->cycle() + bound;
+    uint32_t status = 0;
+    do status = read_ok(*h, Master::kApb, kStatus); while (!(status & (kStStopped | kStDone)) && h->cycle() < end);
+    check((status & (kStStopped | kStDone)) == kStStopped, "%s: STATUS 0x%08x, expected stopped", when, status);
+  };
+
+  for (const bool resume : {false, true}) {
+    const char* when = resume ? "resumed run" : "aborted run";
+    const uint64_t start = start_run(*h, mode, 1u << inst);
+    wait_stopped(when);
+    for (const Master via : {Master::kApb, Master::kTap}) {
+      const uint32_t value = read_ok(*h, via, kPc);
+      check(value == pc_word(4, 2), "%s: PC via %s reads 0x%03x while stopped, expected 0x%03x", when,
+            master_name(via), value, pc_word(4, 2));
+    }
+    if (resume) {
+      check(h->resume(Master::kApb).ok(), "RESUME refused");
+    } else {
+      write_ok(*h, Master::kApb, kCtrl, kAbort);
+    }
+    const RunResult result = h->wait_done(bound, start);
+    const uint32_t ending = resume ? kStFail : kStFail | kStAborted;  // the stopping fail sets INST_FAIL
+    check(!result.timeout && (result.status & (kStDone | kStError | kStAborted | kStFail)) == (kStDone | ending),
+          "%s: STATUS 0x%08x", when, result.status);
+    expect_pc(*h, resume ? pc_word(5, 2) : pc_word(4, 2), std::string(when) + ", after the run");
+  }
+}
+
+// ABORT AROUND AN ERROR
+// An ABORT accepted while the run drains after error 1 keeps the error and its
+// code, and PC keeps the entry of the illegal instruction. ABORTs are swept over
+// the end of the run, one cycle apart, and their outcomes must come in the order
+// aborted alone, aborted with the error, error alone.
+void test_pc_abort_drain() {
+  auto h = make_harness(417, case_bound(0));
+  const int inst = 6;
+  const std::vector<uint64_t> program = {rep_begin(0), bg_begin(1u << kSolid), pause(0),
+                                         element(false, false, kLinear, 0, {kW0}), illegal_opcode(), end()};
+  const uint32_t mode = mode_of(kSrcUcode);
+  check(!h->load_ucode(program), "load refused");
+  const RunOutcome want = predict(*h, make_config(*h, mode, 1u << inst, program));
+  check(want.err_code == kErrIllegal, "model error code %u", want.err_code);
+  const uint64_t bound = 2 * run_bound(want) + 2000;
+  const uint64_t R = reg_lat(*h);
+  const int64_t span = 80;
+  arm(*h, case_bound((span + 3) * (bound + 4000)));
+
+  // The straight run gives the cycle in which done rises
+  const uint64_t first = start_run(*h, mode, 1u << inst);
+  const RunResult straight = h->wait_done(bound, first);
+  check(!straight.timeout && (straight.status & kStRunBits) == (kStReady | kStDone | kStError | (kErrIllegal << 8)),
+        "straight run: STATUS 0x%08x", straight.status);
+  expect_pc(*h, pc_word(4, 2), "straight run");
+  const uint64_t done_offset = straight.run_cycles;  // from START accepted
+
+  enum Outcome { kAbortOnly, kBoth, kErrorOnly, kOther };
+  const char* names[] = {"aborted alone", "aborted with error 1", "error 1 alone", "other"};
+  std::vector<uint64_t> seen(4, 0);
+  int last = kAbortOnly;
+  bool ordered = true;
+  bool element_pc = false;
+  bool illegal_pc = false;
+  for (int64_t ahead = span; ahead >= -2; --ahead) {
+    h->apb().wait_idle();
+    const uint64_t start = start_run(*h, mode, 1u << inst);
+    const uint64_t accepted_start = start - R + kAcceptLat;
+    const uint64_t target = static_cast<uint64_t>(static_cast<int64_t>(accepted_start + done_offset) - ahead);
+    const uint64_t post = target - kAcceptLat - 3;  // served 3 cycles after it is posted
+    if (h->cycle() < post) h->clock(post - h->cycle());
+    const size_t index = h->apb().post(apb_transfer(true, kCtrl, kAbort));
+    h->apb().wait_idle();
+    const ApbBfm::Transfer abort = h->apb().results()[index];
+    const uint64_t accepted = abort.end_cycle - R + kAcceptLat;
+    const RunResult result = h->wait_done(bound, start);
+    const uint32_t bits = result.status & (kStDone | kStError | kStAborted);
+    const bool code_ok = (result.status & 0xF00) == ((bits & kStError) ? (kErrIllegal << 8) : 0u);
+    int outcome = kOther;
+    if (bits == (kStDone | kStAborted) && code_ok) outcome = kAbortOnly;
+    if (bits == (kStDone | kStAborted | kStError) && code_ok) outcome = kBoth;
+    if (bits == (kStDone | kStError) && code_ok) outcome = kErrorOnly;
+    ++seen[outcome];
+    check(outcome != kOther && !result.timeout, "ABORT accepted %lld cycles before done: STATUS 0x%08x",
+          static_cast<long long>(accepted_start + done_offset) - static_cast<long long>(accepted), result.status);
+    if (outcome < last) ordered = false;
+    if (outcome != kOther) last = outcome;
+
+    const PcRead read = read_pc(*h, Master::kApb);
+    if (outcome == kAbortOnly) {
+      check(read.ok && (read.value == pc_word(3, 2) || read.value == pc_word(4, 2)),
+            "aborted alone: PC 0x%03x, expected the element or the illegal entry", read.value);
+      element_pc |= read.value == pc_word(3, 2);
+      illegal_pc |= read.value == pc_word(4, 2);
+    } else if (outcome != kOther) {
+      char when[96];
+      std::snprintf(when, sizeof(when), "%s, ABORT accepted %lld cycles before done", names[outcome],
+                    static_cast<long long>(accepted_start + done_offset) - static_cast<long long>(accepted));
+      expect_pc(*h, pc_word(4, 2), when);
+    }
+  }
+  check(ordered, "outcomes out of order over the sweep");
+  check(seen[kAbortOnly] > 0 && seen[kBoth] > 0 && seen[kErrorOnly] > 0,
+        "sweep missed an outcome: %llu aborted alone, %llu both, %llu error alone",
+        static_cast<unsigned long long>(seen[kAbortOnly]), static_cast<unsigned long long>(seen[kBoth]),
+        static_cast<unsigned long long>(seen[kErrorOnly]));
+  note("%llu aborted alone (PC at the element %s, at the illegal entry %s), %llu aborted with the error, "
+       "%llu error alone",
+       static_cast<unsigned long long>(seen[kAbortOnly]), element_pc ? "seen" : "not seen",
+       illegal_pc ? "seen" : "not seen", static_cast<unsigned long long>(seen[kBoth]),
+       static_cast<unsigned long long>(seen[kErrorOnly]));
+}
+
 // DATA BITS ABOVE THE WIDTH
 const char* high_bits_name(Harness::HighBits mode) {
   switch (mode) {
@@ -949,6 +1468,13 @@ int main(int argc, char** argv) {
       {"pc_groups", test_pc_groups},
       {"pc_builtin", test_pc_builtin},
       {"pc_range", test_pc_range},
+      {"pc_end_sources", test_pc_end_sources},
+      {"pc_error_codes", test_pc_error_codes},
+      {"pc_rule_errors", test_pc_rule_errors},
+      {"pc_abort_element", test_pc_abort_element},
+      {"pc_abort_held", test_pc_abort_held},
+      {"pc_stop_mode", test_pc_stop_mode},
+      {"pc_abort_drain", test_pc_abort_drain},
       {"high_bits_clean", test_high_clean},
       {"high_bits_fault", test_high_fault},
       {"high_bits_rom", test_high_rom},
