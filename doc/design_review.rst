@@ -645,9 +645,11 @@ names the test or run that covers it.
        reading its body.
      - test-fuse-image (``header_distance``, ``interrupted_body``),
        test-fuse-program (``failed_append_commit_record``,
-       ``failed_append_after_good``), test-fuse-load
-       (``cut_segment_body``), test-fuse-cut
-       (``program_cut_after_commit_record``), unit-fuse
+       ``failed_append_after_good``, ``failed_append_twice``,
+       ``failed_commit_record_word``, ``failed_append_last_words``),
+       test-fuse-load (``cut_segment_body``), test-fuse-cut
+       (``program_cut_after_commit_record``,
+       ``recover_after_failed_append``), unit-fuse
        (``image_format_example``,
        ``load_cut_segment_commit_in_record_word``,
        ``load_cut_segment_commit_in_crc_word``), proof ``fuse_walk``

@@ -711,6 +711,20 @@ Suites of the option units
        word 1 has been written, and each cut is followed by a load and
        RECOVER, and for the first core reset and both power cuts by a later
        PROGRAM (test-fuse-cut).
+
+       Two such failures in a row must leave both cut segments skipped, with
+       the second PROGRAM placed after the first and the next one after the
+       second (``failed_append_twice``). A stuck data bit in record word 1
+       leaves a word that still corrects to the commit constant. The segment
+       must again be skipped, RECOVER writes nothing, and a LOAD after RECOVER
+       gives the same result (``failed_commit_record_word``). A failed append
+       into words 249 to 255 must leave the image end at 256, so the next
+       PROGRAM ends with "no room" and writes nothing
+       (``failed_append_last_words``). After a failed append, a later PROGRAM
+       is cut by a core reset in its header or in its commit word. RECOVER
+       must void that header or complete that commit word behind the cut
+       segment, and the loads after it keep the earlier segment applied
+       (``recover_after_failed_append``, test-fuse-cut).
      - default
    * - test-rom, test-rom-max
      - signatures against the test's own fold and MISR, a flipped bit, stuck

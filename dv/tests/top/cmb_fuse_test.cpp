@@ -1899,6 +1899,182 @@ void test_failed_append_after_good() {
   bench.check_port("failed append after a good segment");
 }
 
+// Two failed appends in a row: the scan of the second PROGRAM skips the first
+// cut segment, both are skipped by the loads, and the next PROGRAM appends
+// after the second
+void test_failed_append_twice() {
+  Bench bench(33, 8000000);
+  Harness& h = *bench.h;
+  bench.timing(2, 2, 0);
+  bench.check_irq("power-on load");
+  const Fault other{6, 1, 5, 3, 9};
+  add_fault(h, other);
+  const std::vector<fuse::Record> earlier =
+      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
+  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const uint32_t p = fuse::segment_length(earlier.size());
+  const uint32_t count = static_cast<uint32_t>(earlier.size());
+
+  seed_commit_rows(bench, "seed");
+  add_fault(h, kCommitCell);
+  const std::vector<fuse::Record> first = analyze_commit_cell(bench, "stuck cell");
+  program_stuck_crc(bench, p, first, "first failed PROGRAM");
+  check(bench.rd(kFuseImage) == image_reg(p, 1, count), "FUSE_IMAGE 0x%08x after the first scan",
+        bench.rd(kFuseImage));
+
+  // Second failure with no load between
+  const std::vector<fuse::Record> second = analyze_commit_cell(bench, "stuck cell, second run");
+  program_stuck_crc(bench, p + 7, second, "second failed PROGRAM");
+  check(bench.rd(kFuseImage) == image_reg(p + 7, 1, count),
+        "FUSE_IMAGE 0x%08x after the scan past the first cut segment", bench.rd(kFuseImage));
+
+  const uint32_t cut_image = image_reg(p + 14, 1, count);
+  const std::vector<RepairWord> kept = fuse::merge({earlier}, bench.spares);
+  load_past_cut(bench, cut_image, kept, "LOAD after two failed appends");
+  recover_nothing(bench, cut_image, "RECOVER after two failed appends");
+  load_past_cut(bench, cut_image, kept, "LOAD after RECOVER");
+  power_on_past_cut(bench, cut_image, kept, "power-on after two failed appends");
+  bench.timing(2, 2, 0);
+
+  seed_commit_rows(bench, "seed again");
+  const std::vector<fuse::Record> later = analyze_commit_cell(bench, "stuck cell again");
+  program_ok(bench, p + 14, later, cut_image, "PROGRAM after two cut segments");
+  const std::vector<RepairWord> both = fuse::merge({earlier, later}, bench.spares);
+  const uint32_t final_image = image_reg(p + 21, 2, count + 1);
+  load_past_cut(bench, final_image, both, "LOAD after the later PROGRAM");
+  power_on_past_cut(bench, final_image, both, "power-on after the later PROGRAM");
+  bench.check_port("two failed appends");
+}
+
+// Record word 1, equal to the commit constant, fails verify on a stuck data
+// bit. The word it leaves still decodes to the commit constant, the words after
+// it stay blank, and the segment is skipped as interrupted.
+void test_failed_commit_record_word() {
+  Bench bench(34, 6000000);
+  Harness& h = *bench.h;
+  bench.timing(2, 2, 0x0200);
+  bench.check_irq("power-on load");
+  const Fault other{6, 1, 5, 3, 9};
+  add_fault(h, other);
+  const std::vector<fuse::Record> earlier =
+      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
+  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const uint32_t p = fuse::segment_length(earlier.size());
+  const uint32_t count = static_cast<uint32_t>(earlier.size());
+
+  seed_commit_rows(bench, "seed");
+  add_fault(h, kCommitCell);
+  const std::vector<fuse::Record> records = analyze_commit_cell(bench, "stuck cell");
+  const std::vector<uint32_t> data = fuse::segment_data(records);
+  const uint64_t code = fuse::encode(data[2]);
+  const uint32_t stuck = static_cast<uint32_t>(__builtin_ctzll(code));
+  check(data[2] == fuse::kCommit && stuck < fuse::kDataBits,
+        "record word 1 0x%08x or its lowest set bit %u", data[2], stuck);
+  bench.fuse().stuck.insert({p + 2, stuck});
+
+  // Two extra pulses on the stuck bit, then verify failed
+  const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+  const uint64_t pulses = bench.fuse().pulses;
+  uint32_t status = 0;
+  check(bench.command(kCmdProgram, &status), "PROGRAM refused");
+  check(status == (load_fields | (kResVerify << 12)),
+        "FUSE_STATUS 0x%04x after PROGRAM, expected 0x%04x (verify failed)", status,
+        load_fields | (kResVerify << 12));
+  const uint32_t bits = ones_in({data[0], data[1], data[2]}) + 2;
+  check(bench.fuse().pulses - pulses == bits, "%llu pulses, expected %u",
+        static_cast<unsigned long long>(bench.fuse().pulses - pulses), bits);
+  const uint64_t left = code & ~(uint64_t(1) << stuck);
+  check(bench.fuse().array[p + 2] == left, "record word 1 is %s, expected %s",
+        fuse::hex_word(bench.fuse().array[p + 2]).c_str(), fuse::hex_word(left).c_str());
+  const fuse::Decoded decoded = fuse::decode(left);
+  check(decoded.kind == fuse::Decoded::Kind::kCorrected && decoded.data == fuse::kCommit,
+        "model: record word 1 short of bit %u does not correct to the commit constant", stuck);
+  for (uint32_t w = p + 3; w < p + 7; ++w) {
+    check(bench.fuse().array[w] == 0, "word %u written after the failed word", w);
+  }
+  check(bench.rd(kChainStatus) == (kChainValid | kChainCaptured),
+        "CHAIN_STATUS 0x%x after PROGRAM, expected valid and captured", bench.rd(kChainStatus));
+  bench.check_irq("PROGRAM with a stuck bit in record word 1");
+  bench.check_port("PROGRAM with a stuck bit in record word 1");
+
+  const uint32_t cut_image = image_reg(p + 7, 1, count);
+  const std::vector<RepairWord> kept = fuse::merge({earlier}, bench.spares);
+  load_past_cut(bench, cut_image, kept, "LOAD after the failed record word");
+  recover_nothing(bench, cut_image, "RECOVER after the failed record word");
+  load_past_cut(bench, cut_image, kept, "LOAD after RECOVER");
+  power_on_past_cut(bench, cut_image, kept, "power-on after the failed record word");
+  bench.timing(2, 2, 0x0200);
+
+  seed_commit_rows(bench, "seed again");
+  const std::vector<fuse::Record> later = analyze_commit_cell(bench, "stuck cell again");
+  program_ok(bench, p + 7, later, cut_image, "PROGRAM after the cut segment");
+  const std::vector<RepairWord> both = fuse::merge({earlier, later}, bench.spares);
+  load_past_cut(bench, image_reg(p + 14, 2, count + 1), both, "LOAD after the later PROGRAM");
+  bench.check_port("failed record word");
+}
+
+// A failed append that fills words 249 to 255 leaves the image end at 256, so
+// the next PROGRAM has no room and writes nothing
+void test_failed_append_last_words() {
+  Bench bench(35, 6000000);
+  Harness& h = *bench.h;
+  bench.timing(2, 2, 0);
+  bench.check_irq("power-on load");
+  uint64_t rng = 0x2F9;
+  TestImage base;
+  for (const uint32_t length : {23u, 23u, 23u, 23u, 23u, 23u, 23u, 23u, 23u, 23u, 19u}) {
+    std::set<uint32_t> instances;
+    while (instances.size() < (length - 3) / 4) {
+      instances.insert(static_cast<uint32_t>(splitmix(rng) % h.num_inst()));
+    }
+    std::vector<fuse::Record> records;
+    for (const uint32_t inst : instances) {
+      records.push_back({inst, random_repair(h.shape(static_cast<int>(inst)), rng)});
+    }
+    base.segments.push_back(records);
+    base.image.append(records);
+  }
+  check(base.image.end == 249, "base image ends at %u", base.image.end);
+  uint32_t count = 0;
+  for (const auto& segment : base.segments) count += static_cast<uint32_t>(segment.size());
+  const uint32_t segments = static_cast<uint32_t>(base.segments.size());
+  bench.fuse().array = base.image.raw;
+
+  seed_commit_rows(bench, "seed");
+  add_fault(h, kCommitCell);
+  const std::vector<fuse::Record> records = analyze_commit_cell(bench, "stuck cell");
+  program_stuck_crc(bench, 249, records, "PROGRAM into the last words");
+  check(bench.rd(kFuseImage) == image_reg(249, segments, count), "FUSE_IMAGE 0x%08x after the scan",
+        bench.rd(kFuseImage));
+
+  const uint32_t full_image = image_reg(256, segments, count);
+  const std::vector<RepairWord> kept = fuse::merge(base.segments, bench.spares);
+  load_past_cut(bench, full_image, kept, "LOAD with the cut segment in the last words");
+  recover_nothing(bench, full_image, "RECOVER with the cut segment in the last words");
+
+  // No room, nothing written and the chain left as it was
+  seed_commit_rows(bench, "seed again");
+  analyze_commit_cell(bench, "stuck cell again");
+  const fuse::Array before = bench.fuse().array;
+  const uint64_t pulses = bench.fuse().pulses;
+  const uint32_t chain = bench.rd(kChainStatus);
+  const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+  uint32_t status = 0;
+  check(bench.command(kCmdProgram, &status), "PROGRAM refused");
+  check(status == (load_fields | (kResNoRoom << 12)),
+        "FUSE_STATUS 0x%04x after PROGRAM, expected 0x%04x (no room)", status,
+        load_fields | (kResNoRoom << 12));
+  check(bench.fuse().array == before && bench.fuse().pulses == pulses,
+        "PROGRAM without room wrote");
+  check(bench.rd(kFuseImage) == full_image, "FUSE_IMAGE 0x%08x after the scan, expected 0x%08x",
+        bench.rd(kFuseImage), full_image);
+  check(bench.rd(kChainStatus) == chain, "PROGRAM without room changed CHAIN_STATUS 0x%x to 0x%x",
+        chain, bench.rd(kChainStatus));
+  bench.check_irq("PROGRAM without room");
+  power_on_past_cut(bench, full_image, kept, "power-on with the cut segment in the last words");
+  bench.check_port("cut segment in the last words");
+}
+
 // Raw images with a cut segment whose body holds the commit constant, void,
 // uncorrectable or blank words. The body is never sensed.
 void test_cut_segment_body() {
@@ -2098,6 +2274,145 @@ void test_program_cut_after_commit_record() {
       program_ok(bench, 7, later, image_reg(7, 0, 0), label + ", later PROGRAM");
       load_past_cut(bench, image_reg(14, 1, 1), fuse::merge({later}, bench.spares),
                     label + ", LOAD after the later PROGRAM");
+    }
+    bench.check_port(label);
+    if (current->failures > 20) return;
+  }
+}
+
+// A failed append, then a later PROGRAM cut by a core reset in its header or in
+// its commit word. RECOVER walks past the cut segment, repairs the partial word
+// behind it, and the loads after it keep the earlier segment.
+void test_recover_after_failed_append() {
+  Bench bench(36, 8000000);
+  Harness& h = *bench.h;
+  add_fault(h, kCommitCell);
+  uint64_t rng = 0xC09;
+  const std::vector<fuse::Record> earlier = {{1, random_repair(h.shape(1), rng)},
+                                             {5, random_repair(h.shape(5), rng)}};
+  fuse::Image base;
+  base.append(earlier);
+  const uint32_t p = base.end;
+  const uint32_t q = p + 7;  // header position of the later segment
+  const uint32_t count = static_cast<uint32_t>(earlier.size());
+  const std::vector<uint32_t> data = fuse::segment_data({{0, commit_record_word()}});
+  uint32_t body = 0;  // pulses of the later segment up to its commit word
+  for (size_t k = 0; k + 1 < data.size(); ++k) body += ones_in({data[k]});
+  const uint64_t commit_code = fuse::encode(fuse::kCommit);
+
+  // Bits 0 and 1 are the first two pulses of both the header and the commit word
+  const uint64_t two_pulses = 0x3;
+  check((fuse::encode(data[0]) & two_pulses) == two_pulses &&
+            (commit_code & two_pulses) == two_pulses,
+        "bits 0 and 1 not set in the header or commit codeword");
+
+  struct Cut {
+    const char* where;
+    uint32_t pulses;
+    uint32_t word;  // the partial word
+    uint64_t left;  // its contents after the cut
+  };
+  const std::vector<Cut> cuts = {
+      {"later header cut", 2, q, two_pulses},
+      {"later commit word cut", body + 2, q + 6, two_pulses},
+  };
+  const std::vector<RepairWord> kept = fuse::merge({earlier}, bench.spares);
+
+  for (const Cut& cut : cuts) {
+    const std::string label = cut.where;
+    const bool header = cut.word == q;
+    bench.timing(2, 2, 0);
+    bench.fuse().stuck.clear();
+    bench.fuse().array = base.raw;
+    bench.load_and_check(base.raw, label + ", base image");
+    seed_commit_rows(bench, label + ", seed");
+    const std::vector<fuse::Record> records = analyze_commit_cell(bench, label + ", stuck cell");
+    program_stuck_crc(bench, p, records, label + ", failed PROGRAM");
+
+    // Later PROGRAM, cut after the pulses given
+    analyze_commit_cell(bench, label + ", stuck cell again");
+    bench.fuse().pulses = 0;
+    check(!bench.refused(kFuseCmd, kCmdProgram), "%s: PROGRAM refused", label.c_str());
+    check(h.run_until([&] { return bench.fuse().pulses >= cut.pulses; }, 400000),
+          "%s: %u pulses not reached", label.c_str(), cut.pulses);
+    h.set_rst_n(false);
+    h.clock(3);
+    h.set_rst_n(true);
+    h.clock(4);
+    const fuse::Array left = bench.fuse().array;
+    check(left[cut.word] == cut.left, "%s: partial word %u is %s, expected %s", label.c_str(),
+          cut.word, fuse::hex_word(left[cut.word]).c_str(), fuse::hex_word(cut.left).c_str());
+    for (uint32_t w = q; w < cut.word; ++w) {
+      check(left[w] == fuse::encode(data[w - q]), "%s: word %u is %s", label.c_str(), w,
+            fuse::hex_word(left[w]).c_str());
+    }
+    for (uint32_t w = cut.word + 1; w < fuse::kWords; ++w) {
+      check(left[w] == 0, "%s: word %u past the partial word written", label.c_str(), w);
+    }
+    check(bench.applied()[0] == commit_seed() && h.repair_valid(),
+          "%s: applied repair or o_repair_valid changed by the core reset", label.c_str());
+
+    // LOAD flags the partial word
+    bench.timing(2, 2, 0);
+    const fuse::LoadResult cut_model = bench.load_and_check(left, label + ", LOAD");
+    check(cut_model.corrupt(), "%s: model reads the cut image as good", label.c_str());
+
+    // RECOVER voids the header or completes the commit word, nothing else
+    const uint32_t load_fields = bench.rd(kFuseStatus) & 0xFFCu;
+    const uint64_t pulses = bench.fuse().pulses;
+    uint32_t status = 0;
+    check(bench.recover(&status), "%s: RECOVER refused", label.c_str());
+    check(status == (load_fields | (kResOk << 12)),
+          "%s: FUSE_STATUS 0x%04x after RECOVER, expected 0x%04x", label.c_str(), status,
+          load_fields | (kResOk << 12));
+    fuse::Array repaired = left;
+    repaired[cut.word] = header ? fuse::kWordMask : (commit_code | cut.left);
+    check(bench.fuse().array == repaired, "%s: RECOVER left word %u as %s, expected %s",
+          label.c_str(), cut.word, fuse::hex_word(bench.fuse().array[cut.word]).c_str(),
+          fuse::hex_word(repaired[cut.word]).c_str());
+    const uint32_t missing = static_cast<uint32_t>(__builtin_popcountll(repaired[cut.word]) -
+                                                   __builtin_popcountll(cut.left));
+    check(bench.fuse().pulses - pulses == missing, "%s: RECOVER gave %llu pulses, expected %u",
+          label.c_str(), static_cast<unsigned long long>(bench.fuse().pulses - pulses), missing);
+    bench.check_irq(label + ", RECOVER");
+
+    // LOAD and power-on after RECOVER
+    const std::vector<RepairWord> applied =
+        header ? kept : fuse::merge({earlier, {{0, commit_record_word()}}}, bench.spares);
+    const uint32_t image = header ? image_reg(q + 1, 1, count) : image_reg(q + 7, 2, count + 1);
+    const uint32_t expected = kCutLoadStatus | (header ? kFsVoid : 0u);
+    const fuse::LoadResult model = bench.load_and_check(repaired, label + ", LOAD after RECOVER");
+    check(!model.corrupt() && model.interrupted && model.void_word == header &&
+              model.applied == applied && model.fuse_image_reg() == image,
+          "%s: model after RECOVER %s", label.c_str(),
+          model.corrupt() ? model.reason.c_str() : "differs");
+    check(bench.rd(kFuseStatus) == expected && bench.rd(kFuseImage) == image,
+          "%s: FUSE_STATUS 0x%04x, expected 0x%04x, FUSE_IMAGE 0x%08x, expected 0x%08x after "
+          "RECOVER",
+          label.c_str(), bench.rd(kFuseStatus), expected, bench.rd(kFuseImage), image);
+    check(bench.applied() == applied && h.repair_valid(),
+          "%s: applied repair or o_repair_valid after RECOVER", label.c_str());
+    bench.power_on_and_check(repaired, label + ", power-on after RECOVER");
+    check(bench.rd(kFuseStatus) == (expected & ~(0x7u << 12)) && bench.applied() == applied,
+          "%s: FUSE_STATUS 0x%04x or applied repair after the power-on load", label.c_str(),
+          bench.rd(kFuseStatus));
+
+    // After a voided header the next PROGRAM appends behind the void word
+    if (header) {
+      bench.timing(2, 2, 0);
+      seed_commit_rows(bench, label + ", seed after RECOVER");
+      const std::vector<fuse::Record> later =
+          analyze_commit_cell(bench, label + ", stuck cell after RECOVER");
+      program_ok(bench, q + 1, later, image, label + ", PROGRAM after RECOVER");
+      const std::vector<RepairWord> both = fuse::merge({earlier, later}, bench.spares);
+      const fuse::LoadResult last =
+          bench.load_and_check(bench.fuse().array, label + ", LOAD of the appended image");
+      check(!last.corrupt() && last.interrupted && last.void_word && last.applied == both &&
+                last.fuse_image_reg() == image_reg(q + 8, 2, count + 1),
+            "%s: model of the appended image", label.c_str());
+      check(bench.rd(kFuseStatus) == expected && bench.applied() == both,
+            "%s: FUSE_STATUS 0x%04x or applied repair after the appended image", label.c_str(),
+            bench.rd(kFuseStatus));
     }
     bench.check_port(label);
     if (current->failures > 20) return;
@@ -2354,12 +2669,16 @@ int main(int argc, char** argv) {
       {"load_during_search", test_load_during_search},
       {"failed_append_commit_record", test_failed_append_commit_record},
       {"failed_append_after_good", test_failed_append_after_good},
+      {"failed_append_twice", test_failed_append_twice},
+      {"failed_commit_record_word", test_failed_commit_record_word},
+      {"failed_append_last_words", test_failed_append_last_words},
   };
   const std::vector<Case> cut_tests = {
       {"program_cut_power", [] { test_program_cut(true); }},
       {"program_cut_core_reset", [] { test_program_cut(false); }},
       {"program_cut_in_pulse", test_program_cut_in_pulse},
       {"program_cut_after_commit_record", test_program_cut_after_commit_record},
+      {"recover_after_failed_append", test_recover_after_failed_append},
       {"program_cut_recoverable", test_program_cut_recoverable},
   };
   const std::vector<CaseGroup> groups = {
