@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -579,6 +580,559 @@ void test_por_alone() {
   check_assertions(*h);
 }
 
+// RESETS CYCLE BY CYCLE
+// Cycle n ends at edge n, and a pin set between edges n - 1 and n is first seen
+// at edge n. The core is in reset in every cycle in which a pin is low and in
+// the first two cycles in which it is high again.
+struct PinSample {
+  uint64_t cycle = 0;
+  bool rst_n = true;
+  bool por_n = true;
+  bool pready = false;
+  bool pslverr = false;
+  uint32_t prdata = 0;
+  bool busy = false;
+  bool done = false;
+  bool fail = false;
+  bool irq = false;
+  bool repair_valid = false;
+  uint64_t test_mode = 0;
+  uint64_t ecc_bypass = 0;
+  uint64_t rom_test_mode = 0;
+  uint64_t rom_ce = 0;
+  bool fuse_sense = false;
+  bool fuse_pgm = false;
+  uint32_t fuse_addr = 0;
+  uint32_t fuse_bit = 0;
+  std::vector<MemPort> ports;
+};
+
+// Outputs of each cycle, read after the pin changes for its edge
+class PinTrace {
+ public:
+  explicit PinTrace(Harness& h) : h_(h) {}
+
+  std::function<void(uint64_t)> before_edge;
+
+  void step() {
+    const uint64_t cycle = h_.cycle() + 1;
+    if (before_edge) before_edge(cycle);
+    Vcmb_tb_top& dut = h_.dut();
+    PinSample s;
+    s.cycle = cycle;
+    s.rst_n = h_.rst_n();
+    s.por_n = h_.por_n();
+    s.pready = dut.o_pready;
+    s.pslverr = dut.o_pslverr;
+    s.prdata = dut.o_prdata;
+    s.busy = dut.o_busy;
+    s.done = dut.o_done;
+    s.fail = dut.o_fail;
+    s.irq = dut.o_irq;
+    s.repair_valid = dut.o_repair_valid;
+    s.test_mode = pin(dut.o_test_mode, 0, h_.num_inst());
+    s.ecc_bypass = pin(dut.o_mem_ecc_bypass, 0, h_.num_inst());
+    s.rom_test_mode = pin(dut.o_rom_test_mode, 0, h_.num_rom());
+    s.rom_ce = pin(dut.o_rom_ce, 0, h_.num_rom());
+    s.fuse_sense = dut.o_fuse_sense;
+    s.fuse_pgm = dut.o_fuse_pgm;
+    s.fuse_addr = dut.o_fuse_addr;
+    s.fuse_bit = dut.o_fuse_bit;
+    h_.clock(1);
+    for (int i = 0; i < h_.num_inst(); ++i) s.ports.push_back(h_.mem_port(i));
+    samples_.push_back(s);
+  }
+
+  bool until(const std::function<bool()>& predicate, uint64_t max_cycles) {
+    for (uint64_t k = 0; k < max_cycles && !predicate(); ++k) step();
+    return predicate();
+  }
+
+  const std::vector<PinSample>& samples() const { return samples_; }
+
+  bool low(uint64_t cycle) const {
+    const PinSample* s = at(cycle);
+    return s != nullptr && (!s->rst_n || !s->por_n);
+  }
+  bool core_reset(uint64_t cycle) const { return low(cycle) || low(cycle - 1) || low(cycle - 2); }
+  // In core reset and past the edge at which the reset acted
+  bool reset_acted(uint64_t cycle) const { return core_reset(cycle) && (low(cycle - 1) || low(cycle - 2)); }
+
+  const PinSample* at(uint64_t cycle) const {
+    if (samples_.empty() || cycle < samples_.front().cycle || cycle > samples_.back().cycle) return nullptr;
+    return &samples_[cycle - samples_.front().cycle];
+  }
+
+ private:
+  Harness& h_;
+  std::vector<PinSample> samples_;
+};
+
+struct ResetLine {
+  const char* name;
+  void (Harness::*set)(bool);
+  bool power;
+};
+const ResetLine kRstLine{"i_rst_n", &Harness::set_rst_n, false};
+const ResetLine kPorLine{"i_por_n", &Harness::set_por_n, true};
+
+// What a trace must show in and around core reset
+struct ResetExpect {
+  std::vector<FnDrive> functional;      // functional drive held through the trace
+  std::vector<RepairWord> kept_repair;  // o_mem_repair until i_por_n acts
+  bool kept_repair_valid = false;
+};
+
+// Counts and prints the first few cycles that break the reset rules
+void check_reset_trace(Harness& h, const PinTrace& trace, const ResetExpect& want, const std::string& label) {
+  const char* text = label.c_str();
+  int wrong = 0;
+  auto fail = [&](uint64_t cycle, const char* what) {
+    ++wrong;
+    check(wrong > 6, "%s: cycle %llu %s", text, static_cast<unsigned long long>(cycle), what);
+  };
+  bool power_acted = false;
+  const RepairWord zero;
+  for (const PinSample& s : trace.samples()) {
+    const uint64_t n = s.cycle;
+
+    // APB outputs from the first low cycle to the end of reset
+    if (trace.core_reset(n) && (s.pready || s.pslverr || s.prdata != 0)) {
+      fail(n, "in core reset with o_pready, o_pslverr or o_prdata not 0");
+    }
+
+    // Registered outputs once the reset has acted
+    if (trace.reset_acted(n)) {
+      if (s.busy || s.done || s.fail || s.irq) fail(n, "in core reset with o_busy, o_done, o_fail or o_irq high");
+      if (s.test_mode != 0 || s.ecc_bypass != 0 || s.rom_test_mode != 0) {
+        fail(n, "in core reset with o_test_mode, o_mem_ecc_bypass or o_rom_test_mode not 0");
+      }
+
+      // The harness drives every functional ROM request low
+      if (s.rom_ce != 0) fail(n, "in core reset with a ROM port not functional");
+      if (s.fuse_sense || s.fuse_pgm || s.fuse_addr != 0 || s.fuse_bit != 0) {
+        fail(n, "in core reset with a fuse output not 0");
+      }
+      for (int i = 0; i < h.num_inst(); ++i) {
+        const MemPort& port = s.ports[i];
+        const FnDrive& fn = want.functional[i];
+        if (port.test_mode || port.ce != fn.ce || port.we != fn.we || (fn.ce && port.addr != fn.addr)) {
+          fail(n, "in core reset with a memory port not functional");
+          break;
+        }
+      }
+    }
+
+    // Repair outputs, kept by i_rst_n and cleared by i_por_n until the load ends
+    if (power_acted) {
+      bool cleared = !s.repair_valid;
+      for (int i = 0; i < h.num_inst(); ++i) cleared &= s.ports[i].repair == zero;
+      if (!cleared) fail(n, "after i_por_n acted with o_mem_repair or o_repair_valid not 0");
+    } else {
+      bool kept = s.repair_valid == want.kept_repair_valid;
+      for (int i = 0; i < h.num_inst(); ++i) kept &= s.ports[i].repair == want.kept_repair[i];
+      if (!kept) fail(n, "with o_mem_repair or o_repair_valid changed before i_por_n acted");
+    }
+    power_acted |= !s.por_n;
+  }
+  check(wrong == 0, "%s: %d cycles break the reset rules", text, wrong);
+}
+
+// Functional drive now applied to every instance
+std::vector<FnDrive> functional_drive(Harness& h) {
+  std::vector<FnDrive> drive;
+  for (int i = 0; i < h.num_inst(); ++i) drive.push_back(h.fn(i));
+  return drive;
+}
+
+std::vector<RepairWord> repair_pins(Harness& h) {
+  std::vector<RepairWord> words;
+  for (int i = 0; i < h.num_inst(); ++i) words.push_back(h.mem_port(i).repair);
+  return words;
+}
+
+// First cycle of the trace from `from` on with o_fuse_sense high, 0 if none
+uint64_t first_strobe(const PinTrace& trace, uint64_t from, uint32_t* addr) {
+  for (const PinSample& s : trace.samples()) {
+    if (s.cycle >= from && s.fuse_sense) {
+      *addr = s.fuse_addr;
+      return s.cycle;
+    }
+  }
+  return 0;
+}
+
+void wait_fuse_idle(Harness& h) {
+  const bool idle = h.run_until([&] { return !(h.reg(Master::kApb, false, kFuseStatus).rdata & kFsBusy); }, 40000);
+  check(idle, "fuse controller still busy after the power-on load");
+}
+
+// RELEASE
+// One pulse per pin, in cycles from the first low cycle, high at `high`
+struct LinePulse {
+  bool power;
+  uint64_t low;
+  uint64_t high;
+};
+
+struct ReleasePattern {
+  std::string case_name;
+  std::string name;
+  std::vector<LinePulse> pulses;
+};
+
+// An APB transfer set up from five cycles before the core leaves reset to the
+// cycle in which it leaves. An access phase that opens in reset is served in the
+// first cycle out of reset, so o_pready is high R cycles after the later of that
+// cycle and the first cycle of the access phase. A read returns the reset value,
+// and a write is performed once, after the reset.
+void release_pattern(uint64_t seed, const ReleasePattern& pattern) {
+  auto h = make_harness(seed, case_bound(0));
+  const uint64_t lat = reg_lat(*h);
+  bool power = false;
+  uint64_t first_low = UINT64_MAX;
+  uint64_t last_high = 0;
+  for (const LinePulse& pulse : pattern.pulses) {
+    power |= pulse.power;
+    first_low = std::min(first_low, pulse.low);
+    last_high = std::max(last_high, pulse.high);
+  }
+  const uint32_t status_after = kStReady | (power ? kStFuseBusy : kStRepairValid);
+
+  enum Kind { kWrite, kReadBudget, kReadStatus };
+  for (const Kind kind : {kWrite, kReadBudget, kReadStatus}) {
+    for (int offset = -5; offset <= 0; ++offset) {
+      const char* kind_name =
+          kind == kWrite ? "IRQ_EN write" : kind == kReadBudget ? "TOGGLE_BUDGET read" : "STATUS read";
+      const std::string label = pattern.name + ", " + kind_name + " set up " + std::to_string(offset) +
+                                " from the first cycle out of reset";
+      write_ok(*h, Master::kApb, kIrqEn, 0xC);
+      write_ok(*h, Master::kApb, kToggleBudget, 0x1234);
+      h->apb().clear_results();
+      h->clock(4);
+
+      const uint64_t start = h->cycle() + 4;
+      const uint64_t out = start + last_high + 2;
+      const uint64_t setup = static_cast<uint64_t>(static_cast<int64_t>(out) + offset);
+      ApbBfm::Transfer transfer;
+      transfer.write = kind == kWrite;
+      transfer.addr = kind == kWrite ? kIrqEn : kind == kReadBudget ? kToggleBudget : kStatus;
+      transfer.wdata = 0x5;
+      size_t index = SIZE_MAX;
+
+      PinTrace trace(*h);
+      ResetExpect want;
+      want.functional = functional_drive(*h);
+      want.kept_repair = repair_pins(*h);
+      want.kept_repair_valid = h->repair_valid();
+      trace.before_edge = [&](uint64_t cycle) {
+        for (const LinePulse& pulse : pattern.pulses) {
+          const auto set = pulse.power ? &Harness::set_por_n : &Harness::set_rst_n;
+          if (cycle == start + pulse.low) ((*h).*set)(false);
+          if (cycle == start + pulse.high) ((*h).*set)(true);
+        }
+        if (cycle + 1 == setup) index = h->apb().post(transfer);
+      };
+      trace.until([&] { return index != SIZE_MAX && h->apb().results()[index].done && h->cycle() > out + 12; },
+                  out - h->cycle() + 4 * lat + 40);
+      trace.before_edge = nullptr;
+      check(index != SIZE_MAX, "%s: transfer not posted", label.c_str());
+      if (index == SIZE_MAX) continue;
+      const ApbBfm::Transfer t = h->apb().results()[index];
+      check(trace.core_reset(out - 1) && !trace.core_reset(out) && trace.low(start + first_low) &&
+                !trace.low(start + first_low - 1),
+            "%s: core reset window of the trace not as planned", label.c_str());
+
+      // The first answer
+      const uint64_t expect_end = std::max(out, setup + 1) + lat;
+      const uint32_t expect_data = kind == kWrite ? 0 : kind == kReadBudget ? 0xFFFF : status_after;
+      check(t.setup_cycle == setup, "%s: setup phase in cycle %lld, aimed at %lld", label.c_str(),
+            static_cast<long long>(t.setup_cycle - out), static_cast<long long>(setup - out));
+      check(t.done && !t.timeout && t.end_cycle == expect_end,
+            "%s: o_pready in cycle %lld from the first cycle out of reset, expected %lld", label.c_str(),
+            static_cast<long long>(t.end_cycle - out), static_cast<long long>(expect_end - out));
+      check(!t.slverr && t.rdata == expect_data, "%s: o_pslverr %d o_prdata 0x%x, expected 0 and 0x%x",
+            label.c_str(), t.slverr, t.rdata, expect_data);
+      check_reset_trace(*h, trace, want, label);
+
+      // The power-on load starts in the first cycle out of reset and reads word 0 first
+      uint32_t strobe_addr = 0;
+      uint64_t strobe = first_strobe(trace, start, &strobe_addr);
+      if (power) {
+        if (strobe == 0) {
+          trace.until([&] { return h->dut().o_fuse_sense; }, 64);
+          strobe = first_strobe(trace, start, &strobe_addr);
+        }
+        check(strobe >= out && strobe <= out + kFuseSenseReset + 1 && strobe_addr == 0,
+              "%s: first fuse strobe at word %u in cycle %lld from the first cycle out of reset, expected word 0 "
+              "within %u cycles",
+              label.c_str(), strobe_addr, static_cast<long long>(strobe - out), kFuseSenseReset + 1);
+        if (offset == 0 && kind == kWrite) {
+          note("%s: first fuse strobe %lld cycles after the core left reset", pattern.name.c_str(),
+               static_cast<long long>(strobe - out));
+        }
+        const uint32_t fuse = read_ok(*h, Master::kApb, kFuseStatus);
+        check((fuse & (kFsBusy | kFsPending)) == (kFsBusy | kFsPending),
+              "%s: FUSE_STATUS 0x%x during the power-on load", label.c_str(), fuse);
+        wait_fuse_idle(*h);
+        check(h->repair_valid(), "%s: o_repair_valid low after the power-on load", label.c_str());
+      } else {
+        check(strobe == 0, "%s: fuse strobe after i_rst_n alone", label.c_str());
+        const uint32_t fuse = read_ok(*h, Master::kApb, kFuseStatus);
+        check((fuse & (kFsBusy | kFsPending)) == 0, "%s: FUSE_STATUS 0x%x after i_rst_n alone", label.c_str(), fuse);
+      }
+
+      const uint32_t irq_en = read_ok(*h, Master::kApb, kIrqEn);
+      const uint32_t expect_irq_en = kind == kWrite ? 0x5u : 0x0u;
+      check(irq_en == expect_irq_en, "%s: IRQ_EN 0x%x afterwards, expected 0x%x", label.c_str(), irq_en,
+            expect_irq_en);
+    }
+  }
+  check_assertions(*h);
+}
+
+std::vector<ReleasePattern> release_patterns() {
+  return {
+      {"release_rst_alone", "i_rst_n alone", {{false, 0, 10}}},
+      {"release_por_alone", "i_por_n alone", {{true, 0, 10}}},
+      {"release_both_together", "both together", {{false, 0, 10}, {true, 0, 10}}},
+      {"release_rst_one_before_por", "i_rst_n one cycle before i_por_n", {{false, 0, 9}, {true, 0, 10}}},
+      {"release_rst_four_before_por", "i_rst_n four cycles before i_por_n", {{false, 0, 6}, {true, 0, 10}}},
+      {"release_por_one_before_rst", "i_por_n one cycle before i_rst_n", {{true, 0, 9}, {false, 0, 10}}},
+      {"release_por_four_before_rst", "i_por_n four cycles before i_rst_n", {{true, 0, 6}, {false, 0, 10}}},
+      {"release_por_falls_as_rst_rises", "i_por_n falling in the first cycle i_rst_n is high",
+       {{false, 0, 6}, {true, 6, 12}}},
+      {"release_por_falls_after_rst_rises", "i_por_n falling in the second cycle i_rst_n is high",
+       {{false, 0, 6}, {true, 7, 12}}},
+      {"release_rst_falls_after_por_rises", "i_rst_n falling in the second cycle i_por_n is high",
+       {{true, 0, 6}, {false, 7, 12}}},
+  };
+}
+
+// ASSERTION IN MID-RUN
+// A run is cut by one pin with an applied repair, a fuse result, a program in
+// the store and REGACC selected in the TAP. The run stops at the edge at which
+// the pin is first low, and every register returns to its reset value. i_rst_n
+// keeps the applied repair, o_repair_valid, the fuse load fields, the store and
+// the TAP, and i_por_n clears the applied repair and the load fields and sets
+// the load-pending flag.
+void test_reset_in_run(uint64_t seed, const ResetLine& line) {
+  auto h = make_harness(seed, case_bound(0));
+  arm(*h, case_bound(4 * march_cm_bound(*h, 0x3)));
+  const uint64_t lat = reg_lat(*h);
+  const std::string name = line.name;
+  const char* text = line.name;
+
+  // Applied repair of one instance
+  int inst = -1;
+  for (int i = 0; i < h->num_inst() && inst < 0; ++i) {
+    if (h->shape(i).spare_rows > 0 && h->shape(i).spare_cols > 0) inst = i;
+  }
+  check(inst >= 0, "no instance with spare rows and columns");
+  if (inst < 0) return;
+  RepairWord word;
+  word.rows[0].en = true;
+  word.rows[0].addr = std::min<uint32_t>(5, h->shape(inst).rows - 1);
+  word.cols[0].en = true;
+  word.cols[0].bit = std::min<uint32_t>(3, h->shape(inst).width - 1);
+  chain_run(*h, kCapture, name + " set-up CAPTURE");
+  chain_replace(*h, static_cast<uint32_t>(inst), word);
+  chain_run(*h, kChainUpdate, name + " set-up UPDATE");
+  h->clock(4);
+  std::vector<RepairWord> applied(h->num_inst());
+  applied[inst] = word;
+  check(repair_pins(*h) == applied && h->repair_valid(), "%s: repair not applied by UPDATE", text);
+
+  // Fuse result of a READ, cleared by core reset
+  write_ok(*h, Master::kApb, kFuseAddr, 0x10);
+  write_ok(*h, Master::kApb, kFuseCmd, kCmdRead);
+  wait_fuse_idle(*h);
+  const uint32_t fuse_before = read_ok(*h, Master::kApb, kFuseStatus);
+  const uint32_t image_before = read_ok(*h, Master::kApb, kFuseImage);
+  check(((fuse_before >> 12) & 7u) == 1u && (fuse_before & kFsBlank), "%s: FUSE_STATUS 0x%x after the set-up READ",
+        text, fuse_before);
+
+  // Program in the store, REGACC in the TAP
+  const std::vector<uint64_t> program = {rep_begin(3), pause(7), rep_end(), element(false, false, kLinear, 0, {kW1}),
+                                         element(true, false, kLinear, 0, {kR1}), end()};
+  check(!h->load_ucode(program), "%s: program load", text);
+  check(read_ok(*h, Master::kTap, kId) == kIdValue, "%s: TAP read of ID", text);
+
+  // Run in progress with every interrupt enabled and a functional read held
+  write_ok(*h, Master::kApb, kIrqEn, 0xF);
+  start_march(*h, 0x3);
+  h->clock(3000);
+  check(h->busy() && h->test_mode(0) && h->test_mode(1), "%s: run not in progress", text);
+  FnDrive& fn = h->fn(0);
+  fn.ce = true;
+  fn.we = false;
+  fn.addr = 7;
+  h->clock(2);
+
+  PinTrace trace(*h);
+  ResetExpect want;
+  want.functional = functional_drive(*h);
+  want.kept_repair = applied;
+  want.kept_repair_valid = true;
+  const uint64_t low = h->cycle() + 4;
+  const uint64_t high = low + 10;
+  const uint64_t out = high + 2;
+  size_t index = SIZE_MAX;
+  ApbBfm::Transfer read_status;
+  read_status.addr = kStatus;
+  trace.before_edge = [&](uint64_t cycle) {
+    if (cycle == low) ((*h).*line.set)(false);
+    if (cycle == high) ((*h).*line.set)(true);
+    if (cycle + 2 == out) index = h->apb().post(read_status);
+  };
+  trace.until([&] { return index != SIZE_MAX && h->apb().results()[index].done && h->cycle() > out + 40; }, 200);
+  trace.before_edge = nullptr;
+  fn.ce = false;
+
+  // Run until the edge at which the pin is low, stopped from the next cycle
+  const PinSample* last_running = trace.at(low - 1);
+  check(last_running && last_running->busy && (last_running->test_mode & 0x3) == 0x3,
+        "%s: run not in progress in the cycle before the pin fell", text);
+  check_reset_trace(*h, trace, want, name + " in mid-run");
+  bool done_seen = false;
+  bool busy_seen = false;
+  for (const PinSample& s : trace.samples()) {
+    if (s.cycle <= low) continue;
+    done_seen |= s.done;
+    busy_seen |= s.busy || s.test_mode != 0;
+  }
+  check(!done_seen && !busy_seen, "%s: o_done %d or o_busy/o_test_mode %d after the pin fell", text, done_seen,
+        busy_seen);
+
+  // First answer out of reset
+  check(index != SIZE_MAX, "%s: STATUS read not posted", text);
+  if (index == SIZE_MAX) return;
+  const ApbBfm::Transfer status = h->apb().results()[index];
+  const uint32_t status_after = kStReady | (line.power ? kStFuseBusy : kStRepairValid);
+  check(status.done && status.end_cycle == out + lat && !status.slverr && status.rdata == status_after,
+        "%s: STATUS read set up in the last reset cycle: o_pready %lld cycles out of reset with 0x%x, "
+        "expected %llu with 0x%x",
+        text, static_cast<long long>(status.end_cycle - out), status.rdata, static_cast<unsigned long long>(lat),
+        status_after);
+
+  // Registers at reset values
+  struct Value {
+    uint32_t addr;
+    uint32_t value;
+    const char* name;
+  };
+  const uint32_t fuse_after = line.power ? (kFsBusy | kFsPending) : (fuse_before & 0xFFCu);
+  const std::vector<Value> values = {
+      {kMode, 0, "MODE"},
+      {kInstSel, h->all_inst_mask(), "INST_SEL"},
+      {kIrqEn, 0, "IRQ_EN"},
+      {kIrqStatus, 0, "IRQ_STATUS"},
+      {kRunCycles, 0, "RUN_CYCLES"},
+      {kInstFail, 0, "INST_FAIL"},
+      {kSteps, 0, "STEPS"},
+      {kPc, 0, "PC"},
+      {kGroup, 0, "GROUP"},
+      {kUcodeAddr, 0, "UCODE_ADDR"},
+      {kUcodeLo, 0, "UCODE_LO"},
+      {kFailCount, 0, "FAIL_COUNT[0]"},
+      {kFailCount + 1, 0, "FAIL_COUNT[1]"},
+      {kChainStatus, 0, "CHAIN_STATUS"},
+      {kChainInst, 0, "CHAIN_INST"},
+      {kChainWord, 0, "CHAIN_WORD0"},
+      {kChainWord + 1, 0, "CHAIN_WORD1"},
+      {kChainWord + 2, 0, "CHAIN_WORD2"},
+      {kFuseAddr, 0, "FUSE_ADDR"},
+      {kFuseRdata, 0, "FUSE_RDATA"},
+      {kFuseStatus, fuse_after, "FUSE_STATUS"},
+      {kFuseImage, line.power ? 0 : image_before, "FUSE_IMAGE"},
+  };
+  for (const Value& item : values) {
+    const RegResult read = h->reg(Master::kApb, false, item.addr);
+    check(read.ok() && read.rdata == item.value, "%s: %s reads 0x%x after the reset, expected 0x%x", text, item.name,
+          read.rdata, item.value);
+  }
+  check(!h->done() && !h->irq(), "%s: o_done %d o_irq %d after the reset", text, h->done(), h->irq());
+
+  // The power-on load runs on the blank array, else nothing is sensed
+  auto strobes = std::make_shared<uint64_t>(0);
+  h->add_monitor([strobes](Harness& edge) { *strobes += edge.dut().o_fuse_sense; });
+  if (line.power) {
+    check(!h->repair_valid(), "%s: o_repair_valid high during the power-on load", text);
+    wait_fuse_idle(*h);
+    const uint32_t fuse = read_ok(*h, Master::kApb, kFuseStatus);
+    check((fuse & 0x7FFFu) == (kFsBlank | (1u << 8)), "%s: FUSE_STATUS 0x%x after the power-on load, expected 0x%x",
+          text, fuse, kFsBlank | (1u << 8));
+    check(read_ok(*h, Master::kApb, kIrqStatus) == kIrqFuse, "%s: IRQ_STATUS after the power-on load", text);
+    check(h->repair_valid() && repair_pins(*h) == std::vector<RepairWord>(h->num_inst()),
+          "%s: after the blank load o_repair_valid %d, applied repair not 0", text, h->repair_valid());
+  } else {
+    h->clock(3000);
+    check(*strobes == 0, "%s: %llu fuse strobes after i_rst_n, no load pending", text,
+          static_cast<unsigned long long>(*strobes));
+    check(h->repair_valid() && repair_pins(*h) == applied, "%s: applied repair not kept", text);
+  }
+
+  // UPDATE waits for a new CAPTURE and leaves the applied repair as it is
+  expect_write_refused(*h, Master::kApb, kChainCtrl, kChainUpdate, "after the reset");
+  h->clock(20);
+  check(repair_pins(*h) == (line.power ? std::vector<RepairWord>(h->num_inst()) : applied),
+        "%s: applied repair changed by a refused UPDATE", text);
+
+  // The store and the TAP instruction are kept
+  const RegResult tap = h->tap().reg_access(false, kId, 0);
+  check(tap.ok() && tap.rdata == kIdValue, "%s: REGACC without an IR scan after the reset: %s", text,
+        response_text(tap).c_str());
+  const RunOutcome predicted = predict(*h, make_config(*h, mode_of(kSrcUcode), 0x1, program));
+  const RunResult result = h->run(mode_of(kSrcUcode), 0x1);
+  check(!result.timeout && (result.status & (kStError | kStFail)) == 0 && result.steps == predicted.steps &&
+            result.err_code == predicted.err_code,
+        "%s: stored program after the reset: STATUS 0x%x STEPS %u, model STEPS %u", text, result.status,
+        result.steps, predicted.steps);
+  check_assertions(*h);
+}
+
+// i_rst_n in mid-load keeps the load-pending flag, and the load starts again at
+// word 0 in the first cycle out of reset
+void test_rst_in_power_on_load() {
+  auto h = make_harness(177, case_bound(0));
+  h->set_por_n(false);
+  h->clock(10);
+  h->set_por_n(true);
+  h->clock(900);
+  const uint32_t during = read_ok(*h, Master::kApb, kFuseStatus);
+  check((during & (kFsBusy | kFsPending)) == (kFsBusy | kFsPending), "FUSE_STATUS 0x%x in mid-load", during);
+
+  PinTrace trace(*h);
+  ResetExpect want;
+  want.functional = functional_drive(*h);
+  want.kept_repair = repair_pins(*h);
+  want.kept_repair_valid = h->repair_valid();
+  const uint64_t low = h->cycle() + 4;
+  const uint64_t high = low + 10;
+  const uint64_t out = high + 2;
+  trace.before_edge = [&](uint64_t cycle) {
+    if (cycle == low) h->set_rst_n(false);
+    if (cycle == high) h->set_rst_n(true);
+  };
+  trace.until([&] { return h->cycle() > out + kFuseSenseReset + 4; }, 100);
+  trace.before_edge = nullptr;
+  check_reset_trace(*h, trace, want, "i_rst_n in the power-on load");
+  uint32_t addr = 0;
+  const uint64_t strobe = first_strobe(trace, low + 1, &addr);
+  check(strobe >= out && strobe <= out + kFuseSenseReset + 1 && addr == 0,
+        "first fuse strobe %lld cycles out of reset at word %u, expected 0 to %u at word 0",
+        static_cast<long long>(strobe - out), addr, kFuseSenseReset + 1);
+  const uint32_t after = read_ok(*h, Master::kApb, kFuseStatus);
+  check((after & 0x7FFFu) == (kFsBusy | kFsPending), "FUSE_STATUS 0x%x after i_rst_n in mid-load, expected 0x%x",
+        after, kFsBusy | kFsPending);
+  check(!h->repair_valid(), "o_repair_valid high before the restarted load ended");
+  wait_fuse_idle(*h);
+  const uint32_t done = read_ok(*h, Master::kApb, kFuseStatus);
+  check((done & (kFsBusy | kFsPending | kFsBlank)) == kFsBlank && h->repair_valid(),
+        "FUSE_STATUS 0x%x o_repair_valid %d after the restarted load", done, h->repair_valid());
+  check_assertions(*h);
+}
+
 // DR-7: NO REQUEST REPEATED ACROSS A ONE-SIDED RESET
 
 void test_no_repeat() {
@@ -856,7 +1410,7 @@ int main(int argc, char** argv) {
   const std::string config = arguments.option("--openocd-cfg", CMB_TOP_TEST_DIR "/cmb_openocd.cfg");
   const std::string log = arguments.option("--openocd-log", "openocd.log");
 
-  const std::vector<Case> cases = {
+  std::vector<Case> cases = {
       {"reg_access_tap", [] { test_reg_access(Master::kTap); }},
       {"reg_access_apb", [] { test_reg_access(Master::kApb); }},
       {"hammer_one_register", test_hammer},
@@ -869,6 +1423,9 @@ int main(int argc, char** argv) {
       {"tap_reset_alone", test_tap_reset_alone},
       {"por_alone", test_por_alone},
       {"no_repeat_across_reset", test_no_repeat},
+      {"rst_in_run_cycles", [] { test_reset_in_run(173, kRstLine); }},
+      {"por_in_run_cycles", [] { test_reset_in_run(175, kPorLine); }},
+      {"rst_in_power_on_load", test_rst_in_power_on_load},
       {"test_mode", test_test_mode},
       {"targets", test_targets},
       {"garbage_memory", test_garbage},
@@ -876,5 +1433,10 @@ int main(int argc, char** argv) {
       {"drdf_back_to_back", test_drdf},
       {"openocd", [&] { test_openocd(config, log); }},
   };
+  uint64_t seed = 181;
+  for (const ReleasePattern& pattern : release_patterns()) {
+    cases.push_back({pattern.case_name, [pattern, seed] { release_pattern(seed, pattern); }});
+    seed += 2;
+  }
   return run_selected(arguments.names(), cases);
 }
