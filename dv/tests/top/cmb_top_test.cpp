@@ -781,8 +781,8 @@ struct ReleasePattern {
   std::vector<LinePulse> pulses;
 };
 
-// An APB transfer set up from five cycles before the core leaves reset to the
-// cycle in which it leaves. An access phase that opens in reset is served in the
+// An APB transfer set up from five cycles before the core leaves reset, or from
+// the second reset cycle after a short pulse, to the cycle in which it leaves. An access phase that opens in reset is served in the
 // first cycle out of reset, so o_pready is high R cycles after the later of that
 // cycle and the first cycle of the access phase. A read returns the reset value,
 // and a write is performed once, after the reset.
@@ -799,9 +799,12 @@ void release_pattern(uint64_t seed, const ReleasePattern& pattern) {
   }
   const uint32_t status_after = kStReady | (power ? kStFuseBusy : kStRepairValid);
 
+  // Set up no earlier than the cycle after the first low cycle
+  const int first_offset = -static_cast<int>(std::min<uint64_t>(5, last_high + 1 - first_low));
+
   enum Kind { kWrite, kReadBudget, kReadStatus };
   for (const Kind kind : {kWrite, kReadBudget, kReadStatus}) {
-    for (int offset = -5; offset <= 0; ++offset) {
+    for (int offset = first_offset; offset <= 0; ++offset) {
       const char* kind_name =
           kind == kWrite ? "IRQ_EN write" : kind == kReadBudget ? "TOGGLE_BUDGET read" : "STATUS read";
       const std::string label = pattern.name + ", " + kind_name + " set up " + std::to_string(offset) +
@@ -896,6 +899,8 @@ std::vector<ReleasePattern> release_patterns() {
       {"release_rst_alone", "i_rst_n alone", {{false, 0, 10}}},
       {"release_por_alone", "i_por_n alone", {{true, 0, 10}}},
       {"release_both_together", "both together", {{false, 0, 10}, {true, 0, 10}}},
+      {"release_rst_shortest", "i_rst_n low for two cycles", {{false, 0, 2}}},
+      {"release_por_shortest", "i_por_n low for two cycles", {{true, 0, 2}}},
       {"release_rst_one_before_por", "i_rst_n one cycle before i_por_n", {{false, 0, 9}, {true, 0, 10}}},
       {"release_rst_four_before_por", "i_rst_n four cycles before i_por_n", {{false, 0, 6}, {true, 0, 10}}},
       {"release_por_one_before_rst", "i_por_n one cycle before i_rst_n", {{true, 0, 9}, {false, 0, 10}}},
