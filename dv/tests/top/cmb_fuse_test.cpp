@@ -576,7 +576,8 @@ void test_all_ones() {
   check(!bench.h->repair_valid(), "o_repair_valid after a corrupt power-on load");
   bench.timing(2, 2, 1);
   bench.load_and_check(ones, "LOAD, all-one array");
-  note("FUSE_STATUS.result after LOAD of a corrupt image: %u", result_of(bench.rd(kFuseStatus)));
+  check(result_of(bench.rd(kFuseStatus)) == kResCorrupt,
+        "FUSE_STATUS.result after LOAD of a corrupt image: %u", result_of(bench.rd(kFuseStatus)));
 
   // Void words with a single bit clear are still void
   fuse::Array almost = ones;
@@ -1473,7 +1474,8 @@ void test_program_results() {
         "PROGRAM on a corrupt image: result %u", result_of(status));
   bench.check_irq("PROGRAM on a corrupt image");
   check(bench.recover(&status), "RECOVER refused");
-  note("RECOVER on a corrupt image without a partial header: result %u", result_of(status));
+  check(result_of(status) == kResCorrupt,
+        "RECOVER on a corrupt image without a partial header: result %u", result_of(status));
   check(bench.fuse().pulses == pulses && bench.fuse().array == corrupt, "corrupt image written");
   bench.check_irq("RECOVER on a corrupt image");
   bench.check_port("results");
