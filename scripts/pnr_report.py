@@ -2,6 +2,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -28,6 +29,10 @@ def read_metrics(path, keys):
     missing = [key for key in keys if key not in metrics]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
+    for key in keys:
+        value = metrics[key]
+        if isinstance(value, bool) or not isinstance(value, (int, float)) or not math.isfinite(value):
+            raise ReportError(f"{path}: {key} is {value!r}, not a number")
     return metrics
 
 
@@ -92,20 +97,28 @@ def corner_timing(text, path):
         match = re.fullmatch(r"slack (\S+) (\S+) (setup|hold) (-?\d+\.\d+|none)", line.strip())
         if match:
             corner, clock, check, value = match.groups()
+            if (corner, clock, check) in slack:
+                raise ReportError(f"{path}: second slack line for {corner} {clock} {check}")
             slack[(corner, clock, check)] = None if value == "none" else float(value)
             continue
         match = re.fullmatch(r"group (\S+) (\S+) (setup|hold) (-?\d+\.\d+) (\S.*)", line.strip())
         if match:
             corner, clock, check, value, group = match.groups()
+            if (corner, clock, check, group) in groups:
+                raise ReportError(f"{path}: second group line for {corner} {clock} {check} {group}")
             groups[(corner, clock, check, group)] = float(value)
             continue
         match = re.fullmatch(r"reset (\S+) (setup|hold) (-?\d+\.\d+|none)", line.strip())
         if match:
             corner, check, value = match.groups()
+            if (corner, check) in reset:
+                raise ReportError(f"{path}: second reset line for {corner} {check}")
             reset[(corner, check)] = None if value == "none" else float(value)
             continue
         match = re.fullmatch(r"nets routed (\d+) unrouted (\d+)", line.strip())
         if match:
+            if nets is not None:
+                raise ReportError(f"{path}: second nets line")
             nets = (int(match.group(1)), int(match.group(2)))
             continue
         raise ReportError(f"{path}: unparsed line '{line}'")
@@ -131,16 +144,22 @@ def corner_timing(text, path):
 # Each violation is a type line, a source line and a box line
 def drc_count(text, path):
     count = 0
+    expected = "violation type:"
     for line in text.splitlines():
         stripped = line.strip()
-        if stripped.startswith("violation type:"):
-            count += 1
-        elif stripped and not (stripped.startswith("srcs:") or stripped.startswith("bbox =")):
+        if not stripped:
+            continue
+        if not stripped.startswith(expected):
             raise ReportError(f"{path}: unparsed line '{line}'")
+        if expected == "violation type:":
+            count += 1
+        expected = {"violation type:": "srcs:", "srcs:": "bbox =", "bbox =": "violation type:"}[expected]
+    if expected != "violation type:":
+        raise ReportError(f"{path}: violation {count} is cut short")
     return count
 
 
-def summarize(work_home, platform, nickname, variant):
+def summarize(work_home, platform, nickname, variant, required_corners, required_clock):
     reports = work_home / "reports" / platform / nickname / variant
     logs = work_home / "logs" / platform / nickname / variant
     failures = []
@@ -167,6 +186,15 @@ def summarize(work_home, platform, nickname, variant):
 
     corners = sorted({key[0] for key in slack}, key=lambda name: (name != "WC", name))
     clocks = sorted({key[1] for key in slack})
+    missing = [corner for corner in required_corners if corner not in corners]
+    if missing:
+        raise ReportError(f"{corner_path}: no lines for corner {', '.join(missing)}")
+
+    # The core clock must have timed paths at every corner
+    for corner in required_corners:
+        for check in ("setup", "hold"):
+            if slack.get((corner, required_clock, check)) is None:
+                failures.append(f"{required_clock} {check} not timed at {corner}")
 
     print(f"== {variant}")
     print(f"cell area {finish['finish__design__instance__area']:.1f} um^2 in a core of "
@@ -223,6 +251,10 @@ def summarize(work_home, platform, nickname, variant):
         if value < 0:
             failures.append(f"worst {check} slack {value:.2f} ps in 6_report.json")
 
+    # Nets of one pin are not counted, so the router's count can be higher
+    if routed == 0 or routed + unrouted > route["detailedroute__route__net"]:
+        raise ReportError(f"{corner_path} counts {routed + unrouted} signal nets, 5_2_route.json "
+                          f"{route['detailedroute__route__net']}")
     if drc != route["detailedroute__route__drc_errors"]:
         raise ReportError(f"{drc_path} lists {drc} violations, 5_2_route.json "
                           f"{route['detailedroute__route__drc_errors']}")
@@ -243,13 +275,15 @@ def main():
     parser.add_argument("variants", nargs="+")
     parser.add_argument("--nickname", default="cmb_pnr")
     parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
+    parser.add_argument("--clock", default="i_clk")
     arguments = parser.parse_args()
 
     status = 0
     for variant in arguments.variants:
         try:
             failures = summarize(arguments.work_home, arguments.platform, arguments.nickname,
-                                 variant)
+                                 variant, arguments.corners, arguments.clock)
         except ReportError as error:
             print(f"FAIL {variant}: {error}")
             status = 1
