@@ -168,6 +168,21 @@ Limits of the specification
   ``CHAIN_LEN`` + 16 therefore holds for up to 12 such records in one fuse
   segment. Only a hand-made image has them, because PROGRAM never writes a
   record for an instance without spares, and no build has more than 8.
+* The specification gives no PC for an error 6 of a built-in algorithm whose
+  entry point is not 0, for an ABORT in the cycle of an error, between
+  groups, after the last test pass of a transparent run or in the hand-over
+  to a retest pass, and for an ABORT before the first fetch of a built-in
+  run. test-pc-width checks none of these.
+* The specification does not say which header position FUSE_IMAGE holds
+  after a scan that stops at a partial header or commit word, nor whether
+  a failed PROGRAM changes ``RA_STATUS.valid``. A commit position with one
+  set bit counts as blank, so a PROGRAM cut after the first pulse of its
+  commit word leaves a segment that the next load skips and RECOVER cannot
+  complete.
+* The specification does not bound the cycle in which an access that waited
+  through a reset is served, nor the delay from the release of a power-on
+  reset to the first fuse sense strobe. test-top checks the design's values
+  (R cycles after the release, and at most ``FUSE_SENSE`` + 1 cycles).
 * Assertions can fire in the first two cycles from random initial state,
   before the reset synchronizer output is known. Most suites count them from
   the end of the first reset, but the build and layout suites count them
