@@ -181,8 +181,10 @@ Limits of the specification
   complete.
 * The specification does not bound the cycle in which an access that waited
   through a reset is served, nor the delay from the release of a power-on
-  reset to the first fuse sense strobe. test-top checks the design's values
-  (R cycles after the release, and at most ``FUSE_SENSE`` + 1 cycles).
+  reset to the first fuse sense strobe. test-top expects the access R cycles
+  after the release, reading "performed normally once the core is out of
+  reset" with the fixed latency, and allows the strobe up to ``FUSE_SENSE``
+  + 1 cycles.
 * Assertions can fire in the first two cycles from random initial state,
   before the reset synchronizer output is known. Most suites count them from
   the end of the first reset, but the build and layout suites count them
