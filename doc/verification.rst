@@ -422,6 +422,13 @@ eight macros ends without fail in 20,499 cycles, in about 15 minutes beside
 a layout, and ``make gate-verilator`` with seed 1 passes 51 checks with the
 same cycle count. The stuck-at runs were not repeated on this netlist.
 
+On the current sources the layout top maps to 123,944 cells. ``make xcheck``
+passes 51 checks in each of its two runs, with March C- on instance 3 in 659
+cycles, and ``make gate`` passes 51 checks, with every control output known
+by cycle 1 and March C- on all eight macros ended without fail in 20,499
+cycles, in about 27 minutes beside four layouts. The stuck-at runs and
+``make gate-verilator`` were not run on this netlist.
+
 The C++ harness does not run the netlist.
 
 Cover points

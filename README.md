@@ -247,7 +247,7 @@ names the target that measured each figure.
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (776 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (186,946 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +909.6 ps, hold +36.7 ps | `make synth-default` |
-| max build after synthesis (612,753 cells), the same slacks, on the sources before the fuse header check, `cmb_reset` and the loop frame reset (not run again) | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +913.5 ps, hold +36.7 ps. Chain controller +1,113.5 ps, command tree +1,209.0 ps | `make synth-max` |
+| max build after synthesis (612,774 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +884.8 ps, hold +36.7 ps (`i_clk`) and +36.2 ps (TCK). Chain controller +1,078.6 ps, command tree +1,233.3 ps | `make synth-max` |
 | layout top with its eight macros after synthesis (123,944 cells), the same slacks | 0 or more | setup +1,184.2 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
-| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail, on the netlist of the sources with transparent runs. The run on the current netlist did not finish in the time available | `make gate` |
+| March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail, every control output known by cycle 1 of the reset | `make gate` |
