@@ -1862,6 +1862,16 @@ void test_failed_append_commit_record() {
   bench.check_port("failed PROGRAM");
 }
 
+// A good segment at word 0, ahead of a failed append
+std::vector<fuse::Record> program_earlier_segment(Bench& bench) {
+  const Fault other{6, 1, 5, 3, 9};
+  add_fault(*bench.h, other);
+  const std::vector<fuse::Record> earlier =
+      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
+  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  return earlier;
+}
+
 // The same failure appended to a good segment: the earlier segment stays
 // applied, RECOVER has nothing to do and a later PROGRAM appends after the cut
 void test_failed_append_after_good() {
@@ -1869,11 +1879,7 @@ void test_failed_append_after_good() {
   Harness& h = *bench.h;
   bench.timing(2, 2, 0);
   bench.check_irq("power-on load");
-  const Fault other{6, 1, 5, 3, 9};
-  add_fault(h, other);
-  const std::vector<fuse::Record> earlier =
-      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
-  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const std::vector<fuse::Record> earlier = program_earlier_segment(bench);
   const uint32_t p = fuse::segment_length(earlier.size());
 
   seed_commit_rows(bench, "seed");
@@ -1909,11 +1915,7 @@ void test_failed_append_twice() {
   Harness& h = *bench.h;
   bench.timing(2, 2, 0);
   bench.check_irq("power-on load");
-  const Fault other{6, 1, 5, 3, 9};
-  add_fault(h, other);
-  const std::vector<fuse::Record> earlier =
-      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
-  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const std::vector<fuse::Record> earlier = program_earlier_segment(bench);
   const uint32_t p = fuse::segment_length(earlier.size());
   const uint32_t count = static_cast<uint32_t>(earlier.size());
 
@@ -1956,11 +1958,7 @@ void test_failed_commit_record_word() {
   Harness& h = *bench.h;
   bench.timing(2, 2, 0x0200);
   bench.check_irq("power-on load");
-  const Fault other{6, 1, 5, 3, 9};
-  add_fault(h, other);
-  const std::vector<fuse::Record> earlier =
-      analyze_and_check(bench, {other}, 1u << 6, "earlier segment");
-  program_ok(bench, 0, earlier, image_reg(0, 0, 0), "PROGRAM of the earlier segment");
+  const std::vector<fuse::Record> earlier = program_earlier_segment(bench);
   const uint32_t p = fuse::segment_length(earlier.size());
   const uint32_t count = static_cast<uint32_t>(earlier.size());
 

@@ -176,20 +176,15 @@ lays the block out unit by unit from the same `syn/config.mk` and `syn/constrain
 eight-macro top is synthesized and timed whole.
 
 `make pnr` was run unit by unit on the current sources. The port budgets of
-`syn/constraints.sdc` leave each unit only its own share of the period at every port, and
-between units the minimum delays are 0 on both sides, so every receiver repairs the whole hold
-window itself (see `syn/timing.rst`). `cmb_reset` holds the two reset synchronizers, so the
-reset release is timed in every layout. The reset column gives the worst slack of the release
-paths, setup at the slow corner and hold at the fast corner, from the reset ports of each unit
-and, in `cmb_reset`, from the last synchronizer flops to its outputs.
+`syn/constraints.sdc` leave each unit only its own share of the period at every port. Between
+units a driver holds its outputs for 4 % of the period after the clock edge, which its own hold
+check enforces, and the receiver takes that as its minimum input delay, so the minimum budgets
+add up like the maximum ones (see `syn/timing.rst`). `cmb_reset` holds the two reset
+synchronizers, so the reset release is timed in every layout. The reset column gives the worst
+slack of the release paths, setup at the slow corner and hold at the fast corner, from the reset
+ports of each unit and, in `cmb_reset`, from the last synchronizer flops to its outputs.
 
-Every unit with figures in the table routed with no DRC violation and no negative slack at
-either corner, and `scripts/pnr_report.py` passed each one. The least setup margin among them
-at the slow corner is +11.8 ps, in wrapper 5, which had +78.7 ps with the earlier minimum
-delays. The fabric, the register file and the repair controller failed. With no minimum input delay
-their hold repair reached the flow's buffer limit with -79.5, -70.0 and -66.3 ps left. The units
-marked "not run" have no layout on the current sources, so `make pnr` does not pass as a whole
-(see the known issues).
+@@SUMMARY@@
 
 | unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | reset release, WC setup / BC hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
