@@ -659,7 +659,8 @@ names the test or run that covers it.
      - low
      - The fetch's decode register takes entry 0 on a range error, for
        every program source.
-     - test-pc-width (``pc_range``), unit-seq
+     - test-pc-width (``pc_range``, and the other ``pc_`` cases for
+       every stop the specification gives a PC for), unit-seq
    * - LR-3
      - The core and power-on reset synchronizers and the AND of the two
        reset pins sat in ``cmb_top``, which no layout contains, so no run
@@ -670,8 +671,9 @@ names the test or run that covers it.
        its outputs, and every other unit layout from its reset ports.
        ``make pnr`` fails a layout in which the release has negative slack
        or is not timed.
-     - ``make pnr`` ("reset" lines, figures in the README), test-top,
-       test-pnr, mutant M83
+     - ``make pnr`` ("reset" lines, figures in the README), test-top
+       (``release_`` cases, ``rst_in_run_cycles``, ``por_in_run_cycles``,
+       ``rst_in_power_on_load``), test-pnr, mutant M83
    * - LR-4
      - The minimum delays between units did not add up. Every input took
        5 % of the period (111 ps) of hold credit, while outputs had 0, so no
