@@ -685,8 +685,7 @@ names the test or run that covers it.
        holds its output for what the receiver takes and the two sides add
        up. Pins keep 5 % on inputs and 0 on outputs (Synthesis and timing,
        Port budgets).
-     - ``make pnr`` (hold slack per unit in the README, open layouts in the
-       known issues)
+     - ``make pnr`` (hold slack per unit in the README)
    * - LR-5
      - March C- on the netlist of the layout top, started from X. At START
        the run state of the sequencer went unknown and the run ended with

@@ -22,22 +22,13 @@ Timing
 Layout
 ======
 
-* ``make pnr`` does not pass on the current sources. With no minimum input
-  delay between units, the hold repair at clock tree synthesis reached the
-  flow's buffer limit in three units and left hold violations. The fabric
-  inserted 478 buffers and kept -79.5 ps, because its slot input enters the
-  eight node registers of the tree's first level directly (592 flops in the
-  pnr build). The register file inserted 633 and kept -70.0 ps
-  (``blk_rsp_r``), and the repair controller inserted 238 and kept -66.3 ps
-  (``seal_allowed_r``). With the earlier minimum input delay of 5 % the three
-  met hold by +10.6, +6.8 and +7.6 ps. Minimum budgets that give the driver a share of
-  the hold window, or a delay stage in front of the fabric's input flops,
-  would need every unit laid out again.
-* The sequencer and the collector have no layout on the current sources. The
-  collector's detailed route was stopped twice by the out-of-memory killer
-  while other layouts and the tests ran beside it, and the sequencer's run
-  did not finish in the time available. The units marked "not run" in the
-  README table are in the same state.
+* ``make pnr`` lays the block out unit by unit. The layout top with its
+  eight macros is synthesized and timed whole but not placed, so the wires
+  between units, the clock tree above them and the placement of the macros
+  are in no layout. The port budgets stand for them (see Timing).
+* The outputs of ``cmb_reset`` meet the 4 % minimum output delay at the fast
+  corner by +4.6 ps, the least hold margin of any layout (``make
+  pnr-cmb_reset``).
 
 Gate level
 ==========

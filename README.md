@@ -175,7 +175,7 @@ lays the block out unit by unit from the same `syn/config.mk` and `syn/constrain
 `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
 eight-macro top is synthesized and timed whole.
 
-`make pnr` was run unit by unit on the current sources. The port budgets of
+`make pnr` was run unit by unit on the current RTL and constraints. The port budgets of
 `syn/constraints.sdc` leave each unit only its own share of the period at every port. Between
 units a driver holds its outputs for 4 % of the period after the clock edge, which its own hold
 check enforces, and the receiver takes that as its minimum input delay, so the minimum budgets
@@ -184,26 +184,30 @@ synchronizers, so the reset release is timed in every layout. The reset column g
 slack of the release paths, setup at the slow corner and hold at the fast corner, from the reset
 ports of each unit and, in `cmb_reset`, from the last synchronizer flops to its outputs.
 
-@@SUMMARY@@
+All sixteen units routed with no DRC violation and no negative slack at either corner, and
+`scripts/pnr_report.py` passed each one, so `make pnr` passes. The least setup margin at the slow
+corner is +56.6 ps, in `cmb_sequencer`. The least hold margin is +4.6 ps at the fast corner, in
+`cmb_reset`, whose outputs must hold for the driver's 4 % share, and +6.9 ps at the slow corner,
+in `cmb_regfile`.
 
 | unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | reset release, WC setup / BC hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| cmb_reset | 30 | 2.9 | 72.1 % | +220.7 / +101.8 | +339.2 / +50.4 | +220.7 / +93.5 | 0 | 19, none unrouted | `make pnr-cmb_reset` |
-| cmb_sequencer | not run on the current sources | | | | | | | | `make pnr-cmb_sequencer` |
-| cmb_scheduler | 1,488 | 187.7 | 44.3 % | +152.4 / +14.4 | +307.5 / +7.3 | +1,227.9 / +8.3 | 0 | 1,348, none unrouted | `make pnr-cmb_scheduler` |
-| cmb_collector | not run on the current sources | | | | | | | | `make pnr-cmb_collector` |
-| cmb_regfile | failed, hold repair at CTS stopped at the buffer limit, -70.0 ps left | | | | | | | | `make pnr-cmb_regfile` |
-| cmb_tap_access | 1,404 | 184.4 | 45.7 % | +189.2 / +9.1 (TCK +3,729.6 / +60.1) | +324.6 / +1.3 (TCK +3,875.7 / +27.9) | +1,174.6 / +1.3 | 0 | 1,277, none unrouted | `make pnr-cmb_tap_access` |
-| cmb_apb_slave | 444 | 46.8 | 60.5 % | +207.5 / +16.0 | +336.8 / +10.2 | +598.1 / +10.3 | 0 | 465, none unrouted | `make pnr-cmb_apb_slave` |
-| cmb_fabric | failed, hold repair at CTS stopped at the buffer limit, -79.5 ps left | | | | | | | | `make pnr-cmb_fabric` |
-| cmb_fuse_ctrl | 9,430 | 1,221.1 | 44.0 % | +160.2 / +29.3 | +301.4 / +21.9 | +507.7 / +28.6 | 0 | 8,964, none unrouted | `make pnr-cmb_fuse_ctrl` |
-| cmb_repair_ctrl | failed, hold repair at CTS stopped at the buffer limit, -66.3 ps left | | | | | | | | `make pnr-cmb_repair_ctrl` |
-| cmb_chain_ctrl | 1,581 | 186.7 | 47.8 % | +152.6 / +10.3 | +306.6 / +4.8 | +1,319.4 / +11.2 | 0 | 1,469, none unrouted | `make pnr-cmb_chain_ctrl` |
-| cmb_chain_tree | 224 | 29.3 | 54.0 % | +210.9 / +11.1 | +338.5 / +6.4 | +1,358.4 / +6.4 | 0 | 175, none unrouted | `make pnr-cmb_chain_tree` |
-| cmb_wrapper_0 | 10,837 | 1,438.9 | 46.2 % | +72.2 / +39.8 | +252.8 / +22.4 | +931.7 / +22.4 | 0 | 10,542, none unrouted | `make pnr-cmb_wrapper_0` |
-| cmb_wrapper_3 | 8,593 | 1,150.2 | 46.3 % | +109.4 / +55.1 | +274.2 / +17.6 | +962.5 / +32.0 | 0 | 8,448, none unrouted | `make pnr-cmb_wrapper_3` |
-| cmb_wrapper_5 | 16,398 | 2,187.0 | 45.2 % | +11.8 / +47.5 | +256.3 / +27.3 | +899.1 / +33.3 | 0 | 15,976, none unrouted | `make pnr-cmb_wrapper_5` |
-| cmb_wrapper_7 | 12,910 | 1,727.1 | 45.4 % | +70.7 / +28.1 | +252.2 / +24.2 | +1,019.4 / +28.9 | 0 | 12,553, none unrouted | `make pnr-cmb_wrapper_7` |
+| cmb_reset | 30 | 2.9 | 72.1 % | +220.7 / +101.8 | +339.2 / +4.6 | +220.7 / +4.6 | 0 | 19, none unrouted | `make pnr-cmb_reset` |
+| cmb_sequencer | 20,377 | 3,030.8 | 41.5 % | +56.6 / +28.6 | +244.7 / +36.3 | +1,035.0 / +52.3 | 0 | 19,228, none unrouted | `make pnr-cmb_sequencer` |
+| cmb_scheduler | 1,372 | 179.2 | 42.3 % | +153.2 / +14.2 | +307.7 / +37.7 | +1,239.0 / +60.7 | 0 | 1,232, none unrouted | `make pnr-cmb_scheduler` |
+| cmb_collector | 30,634 | 4,274.3 | 43.0 % | +63.4 / +56.4 | +233.8 / +24.1 | +1,089.6 / +70.8 | 0 | 29,334, none unrouted | `make pnr-cmb_collector` |
+| cmb_regfile | 3,286 | 422.4 | 45.9 % | +135.6 / +6.9 | +296.3 / +40.7 | +1,070.5 / +51.7 | 0 | 3,318, none unrouted | `make pnr-cmb_regfile` |
+| cmb_tap_access | 1,329 | 179.0 | 44.4 % | +189.4 / +51.9 (TCK +3,729.9 / +59.6) | +324.3 / +20.6 (TCK +3,875.8 / +27.5) | +1,198.4 / +77.9 | 0 | 1,202, none unrouted | `make pnr-cmb_tap_access` |
+| cmb_apb_slave | 434 | 46.1 | 59.5 % | +207.4 / +33.9 | +336.8 / +9.7 | +633.6 / +64.1 | 0 | 455, none unrouted | `make pnr-cmb_apb_slave` |
+| cmb_fabric | 2,435 | 387.3 | 49.7 % | +164.4 / +7.2 | +308.6 / +32.1 | +1,096.2 / +63.3 | 0 | 2,252, none unrouted | `make pnr-cmb_fabric` |
+| cmb_fuse_ctrl | 8,635 | 1,162.5 | 41.9 % | +157.2 / +27.0 | +299.3 / +39.7 | +570.6 / +48.5 | 0 | 8,173, none unrouted | `make pnr-cmb_fuse_ctrl` |
+| cmb_repair_ctrl | 1,238 | 152.6 | 52.2 % | +170.7 / +15.7 | +317.7 / +25.2 | +1,243.9 / +64.3 | 0 | 1,310, none unrouted | `make pnr-cmb_repair_ctrl` |
+| cmb_chain_ctrl | 1,377 | 171.7 | 44.0 % | +151.8 / +9.6 | +306.2 / +36.9 | +1,346.7 / +66.3 | 0 | 1,265, none unrouted | `make pnr-cmb_chain_ctrl` |
+| cmb_chain_tree | 208 | 28.2 | 51.8 % | +209.9 / +29.6 | +338.3 / +8.6 | +1,399.0 / +82.7 | 0 | 159, none unrouted | `make pnr-cmb_chain_tree` |
+| cmb_wrapper_0 | 9,610 | 1,349.4 | 43.4 % | +68.8 / +24.7 | +251.3 / +23.5 | +1,117.0 / +50.4 | 0 | 9,315, none unrouted | `make pnr-cmb_wrapper_0` |
+| cmb_wrapper_3 | 7,428 | 1,065.2 | 42.9 % | +111.9 / +22.0 | +275.6 / +27.5 | +1,168.1 / +48.5 | 0 | 7,283, none unrouted | `make pnr-cmb_wrapper_3` |
+| cmb_wrapper_5 | 14,990 | 2,084.3 | 43.1 % | +79.4 / +33.3 | +256.6 / +27.8 | +1,096.2 / +53.0 | 0 | 14,568, none unrouted | `make pnr-cmb_wrapper_5` |
+| cmb_wrapper_7 | 11,744 | 1,642.1 | 43.2 % | +72.4 / +27.0 | +253.5 / +24.3 | +1,167.0 / +60.5 | 0 | 11,387, none unrouted | `make pnr-cmb_wrapper_7` |
 
 Cells are standard cells after layout, utilization is cell area over core area, and the slacks
 are the worst paths captured by each clock at each corner, from `scripts/pnr_report.py` over the
