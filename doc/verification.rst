@@ -446,8 +446,8 @@ random values. ``c_fuse_pulse_cut`` is hit after that reset by
 test-fuse-cut, which cuts a program pulse with a core reset
 (``program_cut_in_pulse``).
 
-On the current sources ``make coverage`` measures 97.7 % of the line points
-(776 of 794) and 96.3 % of the branch points (909 of 944), and all 35 cover
+On the current sources ``make coverage`` measures 97.9 % of the line points
+(777 of 794) and 96.3 % of the branch points (909 of 944), and all 35 cover
 points below are hit. On the sources before the fuse header length check
 and ``cmb_reset`` the transparent run logic of the sequencer, element engine,
 fetch, wrapper, compare and content register was fully covered.

@@ -159,13 +159,13 @@ CPU minutes (mutant stage 322 s), against 629 seconds and 73.7 CPU minutes befor
 runs. Most of the growth is in the tests: the new suites, the model of the no-transparent
 variant and the larger wrappers. Two cores were not measured on these sources.
 
-On the current sources one run from a fresh clone with an empty HOME ran beside four layouts
-and two syntheses on the same eight cores. Lint and elab passed (19 of 19), the tests gave
-5,177 passed and 0 failed in 4,753 s (161.9 CPU minutes) and coverage ran. The sequencer's
-PDR proof hit its 900 s time-out under that load, and passed when run again beside fewer jobs
-(prove 401 s, replay 73 s, `make -C formal prove-seq`). The mutant stage had not finished when
-these figures were written. No run on an idle machine was made on these
-sources.
+On the current sources one run from a fresh clone with an empty HOME ran on six of the eight
+cores (`taskset -c 2-7`), beside four layouts for its first 40 minutes. Lint and elab passed
+(153 s), the tests gave 5,204 passed and 0 failed in 3,002 s (162.7 CPU minutes) and coverage
+ran. Beside the tests the chain and fuse walk proofs passed (334 s and 76 s), and the sequencer's
+PDR proof hit its 900 s time-out, as in the previous loaded run (see the known issues). The
+other proofs and the mutant stage had not finished when these figures were written. No run on an
+idle machine was made on these sources.
 
 ## Layout
 
@@ -241,9 +241,9 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the bridge, chain and fuse walk proofs passed in the loaded CI run, the sequencer's proof timed out there and passed when run again (prove 401 s, replay 73 s); the others were not rerun | `make formal` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the chain and fuse walk proofs passed in the last loaded CI run, and the sequencer's proof timed out there as in the run before, where it passed when run again (prove 401 s, replay 73 s); the others were not rerun to the end | `make formal` |
 | mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
-| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.7 % of line points (776 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
+| coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.9 % of line points (777 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
 | default build after synthesis (186,946 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +909.6 ps, hold +36.7 ps | `make synth-default` |
 | max build after synthesis (612,774 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +884.8 ps, hold +36.7 ps (`i_clk`) and +36.2 ps (TCK). Chain controller +1,078.6 ps, command tree +1,233.3 ps | `make synth-max` |
