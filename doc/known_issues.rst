@@ -92,8 +92,8 @@ Formal
 * In both CI runs on the current sources made on a loaded machine (beside
   layouts and syntheses, once on six cores), the prove task of the sequencer
   proof (three PDR seeds) hit its 900 s time-out, and the run counts that as
-  a failure. Run beside fewer jobs it passed (prove 401 s, replay 73 s). The
-  landing run on an idle machine passed. A machine with two cores may not
+  a failure. Run beside fewer jobs it passed (prove 401 s, replay 73 s). A CI
+  run of the same RTL on an idle machine passed. A machine with two cores may not
   finish the proof within the time-out (Verification, Formal proofs).
 
 * The rule that no error arises in a test pass is proved only within 20
