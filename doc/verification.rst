@@ -301,6 +301,15 @@ Top-level tests
      - each reset alone in mid-traffic and an access right after it
    * - no_repeat_across_reset
      - odd access counts then Test-Logic-Reset, TRST or a core reset
+   * - rst_in_run_cycles, por_in_run_cycles
+     - ``i_rst_n`` or ``i_por_n`` falling in mid-run, which stops the run at
+       that edge and returns every register to its reset value. ``i_rst_n``
+       keeps the applied repair and the fuse load fields, ``i_por_n`` clears
+       them and starts a new load, and both keep the microcode store and the
+       TAP
+   * - rst_in_power_on_load
+     - ``i_rst_n`` in mid-load, after which the load starts again at word 0
+       in the first cycle out of reset
    * - test_mode
      - o_test_mode, ECC bypass and functional round trips
    * - targets
@@ -314,6 +323,14 @@ Top-level tests
      - a deceptive destructive read seen by March RAW only
    * - openocd
      - OpenOCD over remote_bitbang reads IDCODE and the ID register
+   * - release_* (12 cases)
+     - an APB write or read set up in every cycle from five before the core
+       leaves reset (fewer after a short pulse) to the cycle it leaves, for
+       releases of ``i_rst_n`` and ``i_por_n`` alone, together, after
+       two-cycle pulses, one or four cycles apart and with one pin falling
+       just after the other rises. Each is answered R cycles after the later
+       of the release and its access phase, with the pins traced and the
+       first fuse strobe of a power-on load checked
 
 Gate level
 ==========
@@ -945,7 +962,7 @@ Suites of the option units
        a slot leaves the sequencer as the ABORT is accepted, so the issue of
        that slot is checked in all of them.
      - default
-   * - test-option-no-repair, -no-diag, -no-rom, -no-apb
+   * - test-option-no-repair, -no-diag, -no-rom, -no-apb, -no-transparent
      - the default build with one option left out by parameter: March C- with
        faults against the model and every register and port of the absent
        option as the specification's option table says
