@@ -273,7 +273,7 @@ Suites
      - default
 
 The campaign configuration (``dv/cfg/campaign/cmb_cfg_pkg.sv``) replaces the
-build's instance table with 32 instances of 64 to 512 words, 13 of them with a
+build's instance table with 32 instances of 64 to 512 words, 14 of them with a
 non-power-of-two row count, so that a run of the built-in set stays short.
 
 Top-level tests
@@ -915,7 +915,7 @@ Suites of the option units
        reset and open when ``i_rst_n`` or ``i_por_n`` falls. The REGACC
        ``core_reset`` bit while either reset pin is low and after both rise, a
        command issued in reset, and TRST or five TMS ones during a pending
-       command. Seventeen patterns of ``i_rst_n`` and ``i_por_n`` pulses,
+       command. Sixteen patterns of ``i_rst_n`` and ``i_por_n`` pulses,
        alone, together and overlapping, each followed by a read of 62
        registers against their reset values.
      - default
