@@ -607,8 +607,9 @@ Suites of the option units
      - random fault maps on memories with spares, with verdicts, INST_FAIL
        and FAIL_COUNT against the models, the repair words read through CAPTURE
        and one SHIFT per instance and then applied by UPDATE, over TAP and
-       APB, CAPTURE during the search, reads of 0x200 to 0x27F refused,
-       RA_STATUS.valid after done without delaying it, START during a search
+       APB, CAPTURE during the search, reads of unmapped words between 0x077
+       and 0x0F6 refused, RA_STATUS.valid after done without delaying it,
+       START during a search
      - default
    * - test-repair-chain, test-repair-retest, test-repair-reset
      - CAPTURE with and without valid analysis, SHIFT, REPLACE and UPDATE with
