@@ -364,10 +364,9 @@ and nothing has an initial value:
 ``make xcheck`` runs March C- on instance 3 (64 words), once with each of the
 two reset sequences, and ``make gate`` on all eight macros. ``make xcheck-rtl``
 runs the same two cases on a Yosys elaboration of the RTL instead of the
-netlist, so the start from X can be checked without synthesis. Both pass on
-the current sources (51 checks each), while the sources before TRST acted
-without TCK fail the ``+tck_still`` run with ``o_pready`` unknown. ``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with
-``+expect_fail`` giving the instances that must fail.
+netlist, so the start from X can be checked without synthesis.
+``GATE_PLUSARGS`` adds a stuck-at cell as in the harness, with ``+expect_fail``
+giving the instances that must fail.
 
 ``make gate-verilator`` runs the same bench with March C- on all eight macros
 in Verilator, also outside CI. It reads the flow's combinational cells, but
@@ -379,72 +378,12 @@ outputs pass trivially there and only Icarus covers the start from X. The
 model takes about 20 minutes to build and is rebuilt only when an input
 changes, and a run takes a few seconds.
 
-.. list-table:: Results on the synthesized netlist of the layout top (101,710 cells), before the registered return trees, the pipelined register access and TRST without TCK
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Cycles
-   * - ``make xcheck``
-     - 51 checks pass. ``o_tdo_en``, ``o_pready``, ``o_pslverr``,
-       ``o_fuse_sense`` and ``o_fuse_pgm`` are known at cycle 0, every other
-       control output and macro pin at cycle 1, and none becomes unknown
-       again. The power-on load ends by cycle 2,695 and March C- on instance 3
-       takes 658 cycles (limit 704). About 6 minutes.
-     - 4,469
-   * - ``make gate``
-     - 51 checks pass, with the same first known cycles. March C- on all eight
-       macros ends without fail in 20,498 cycles (limit 20,544), the count of
-       the RTL run in test-pnr. About 31 minutes.
-     - 24,309
-   * - ``make gate`` with the stuck-at cell of test-pnr (instance 4, word
-       63, bit 20, stuck at 1, ``+expect_fail=10``)
-     - 51 checks pass. INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as the
-       reference model predicts in test-pnr. This run was made on an earlier
-       netlist of 110,972 cells, before the serial chain, and has not been
-       repeated on the final one.
-     - 24,516
-   * - ``make gate-verilator``, seed 1, final netlist
-     - 51 checks pass. March C- on all eight macros ends without fail in
-       20,498 cycles, as in Icarus, and both ID reads return 0x434D4210.
-       Seeds 2 to 5 were run on the earlier netlist of 110,972 cells only,
-       where everything but the ID value (0x434D4201 before the version field
-       was set to release 1.0) passed.
-     - 24,309
-   * - ``make gate-verilator`` with the stuck-at cell above
-     - INST_FAIL is 0x10 and FAIL_COUNT[4] is 3, as in Icarus, with the same
-       two ID fails. Earlier netlist as above.
-     - 24,516
-
-On the netlist of the release sources before transparent runs
-(``make synth-pnr``, 107,435 cells) ``make xcheck`` passes 51 checks in each of its two runs, with TCK running and
-with TCK still from power-up. The power-on load ends by cycle 2,667 and March
-C- on instance 3 takes 659 cycles in both. ``make gate`` passes 51 checks, and
-March C- on all eight macros ends without fail in 20,499 cycles, the count of
-test-pnr, in about 8 minutes. On a new synthesis of the release sources
-(``make synth-pnr``, 107,435 cells) ``make gate-verilator`` with seed 1
-passes 51 checks. With the stuck-at cell of test-pnr (instance 4, word 63,
-bit 20, stuck at 1, ``+expect_fail=10``) both ``make gate-verilator`` and
-``make gate`` pass 51 checks, with ``INST_FAIL`` = 0x10, ``FAIL_COUNT[4]`` = 3
-and ``RUN_CYCLES`` = 20,499 as the reference model predicts in test-pnr, and
-both ID reads return 0x434D4210. The Verilator model built in about four
-minutes on this machine, and the Icarus run took 536 seconds. Seeds other
-than 1 were not run on this netlist.
-
-With transparent runs the layout top maps to 122,283 cells, and on that
-netlist ``make xcheck`` passes 51 checks in each of its two runs, with the
-power-on load ended by cycle 2,604 in the run with TCK still and March C- on
-instance 3 in 659 cycles. ``make gate`` passes 51 checks, and March C- on all
-eight macros ends without fail in 20,499 cycles, in about 15 minutes beside
-a layout, and ``make gate-verilator`` with seed 1 passes 51 checks with the
-same cycle count. The stuck-at runs were not repeated on this netlist.
-
 On the current sources the layout top maps to 123,944 cells. ``make xcheck``
 passes 51 checks in each of its two runs, with March C- on instance 3 in 659
 cycles, and ``make gate`` passes 51 checks, with every control output known
 by cycle 1 and March C- on all eight macros ended without fail in 20,499
-cycles, in about 27 minutes beside four layouts. The stuck-at runs and
-``make gate-verilator`` were not run on this netlist.
+cycles, in about 27 minutes beside four layouts. ``make xcheck-rtl``, the
+stuck-at runs and ``make gate-verilator`` were not run on the current sources.
 
 The C++ harness does not run the netlist.
 
@@ -465,9 +404,7 @@ test-fuse-cut, which cuts a program pulse with a core reset
 
 On the current sources ``make coverage`` measures 97.9 % of the line points
 (777 of 794) and 96.3 % of the branch points (909 of 944), and all 35 cover
-points below are hit. On the sources before the fuse header length check
-and ``cmb_reset`` the transparent run logic of the sequencer, element engine,
-fetch, wrapper, compare and content register was fully covered.
+points below are hit.
 
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):
