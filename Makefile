@@ -735,8 +735,8 @@ GATEV_SEED   ?= 1
 GATEV_FLAGS  := --binary --timing --timescale 1ps/1ps -Wno-SPECIFYIGN --x-assign unique \
 	--x-initial unique --top-module cmb_gate_tb --prefix Vcmb_gate_tb -Idv/tb/pnr
 
-# Building the model takes about 20 minutes, so it is rebuilt only when an
-# input, an option or the name of the netlist changes
+# The model build is long, so it is rebuilt only when an input, an option or
+# the name of the netlist changes
 $(if $(filter gate-verilator %/Vcmb_gate_tb,$(MAKECMDGOALS)),$(call \
   write_if_changed,$(GATEV_DIR)/options,$(GATEV_FLAGS) $(GATEV_CELLS) $(GATE_NETLIST)))
 $(GATEV_DIR)/Vcmb_gate_tb: $(wildcard $(GATE_NETLIST)) $(GATE_MODELS) $(wildcard dv/tb/pnr/*.svh) dv/gate/cmb_gate_tb.sv \

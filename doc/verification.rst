@@ -375,8 +375,8 @@ the two flops of the netlist (DFFHQx4 and DFFASRHQNx1) come from
 (see the known issues). Every net starts from a random value of
 ``GATEV_SEED`` (1 by default). Verilator has no X, so the checks of unknown
 outputs pass trivially there and only Icarus covers the start from X. The
-model takes about 20 minutes to build and is rebuilt only when an input
-changes, and a run takes a few seconds.
+model is rebuilt only when an input, an option or the name of the netlist
+changes.
 
 On the current sources the layout top maps to 123,944 cells. ``make xcheck``
 passes 51 checks in each of its two runs, with March C- on instance 3 in 659
