@@ -620,12 +620,12 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%:
 	$(ORFS) BUILD=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 # LAYOUT OF THE PNR BUILD (outside CI)
-# The layout top with its eight fakeram macros maps to about 102,000 cells,
-# beyond what routes in this machine's memory, so it is synthesized and timed
-# whole (`make synth-pnr`) and laid out unit by unit from the same config and
-# SDC (`make pnr`). A wrapper unit is named with its instance, one per macro
-# shape. The flow runs as a make of its own, because the outer make's flags
-# (-k in particular) break its chain of copy rules.
+# The layout top with its eight fakeram macros is beyond what routes in this
+# machine's memory, so it is synthesized and timed whole (`make synth-pnr`) and
+# laid out unit by unit from the same config and SDC (`make pnr`). A wrapper
+# unit is named with its instance, one per macro shape. The flow runs as a make
+# of its own, because the outer make's flags (-k in particular) break its chain
+# of copy rules.
 PNR_DIR    ?= $(BUILD_DIR)/pnr-run
 PNR_CORES  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 PNR_UNITS  ?= cmb_reset cmb_sequencer cmb_scheduler cmb_collector cmb_regfile cmb_tap_access cmb_apb_slave \
