@@ -22,13 +22,12 @@ Timing
 Layout
 ======
 
-* ``make pnr`` lays the block out unit by unit. The layout top with its
-  eight macros is synthesized and timed whole but not placed, so the wires
-  between units, the clock tree above them and the placement of the macros
-  are in no layout. The port budgets stand for them (see Timing).
-* The outputs of ``cmb_reset`` meet the 4 % minimum output delay at the fast
-  corner by +4.6 ps, the least hold margin of any layout (``make
-  pnr-cmb_reset``).
+* The layout top with its eight macros is not placed (README, Layout), so
+  the wires between units, the clock tree above them and the placement of
+  the macros are in no layout. The port budgets stand for them (see Timing).
+* The outputs of ``cmb_reset`` have the least hold margin of any layout, at
+  the fast corner against the 4 % minimum output delay (README, Layout,
+  ``make pnr-cmb_reset``).
 
 Gate level
 ==========
@@ -51,11 +50,10 @@ Gate level
 Test results
 ============
 
-* The built-in set misses 8 of the 5,000 campaign faults (99.84 %, target at
-  least 99 %). All are idempotent coupling faults between neighboring bits of
+* The campaign faults that the built-in set misses (README, Measured
+  results) are all idempotent coupling faults between neighboring bits of
   one word on instances without column mux, which solid and checkerboard
-  backgrounds cannot sensitize. The misses are printed by
-  test-campaign-model.
+  backgrounds cannot sensitize. test-campaign-model prints them.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
 * test-trans-abort knows the cycle in which a TAP ABORT is accepted only to a
@@ -141,9 +139,8 @@ Limits of the specification
   that flips a single bit of a word is corrected by the memory and not seen.
   Transparent March C- also misses coupling faults whose two cells need a
   pair of values that the start content does not give, and write disturb
-  faults. On the campaign's 5,000 faults it detects 3,767 (75.34 %) against
-  3,990 (79.80 %) for March C- alone, every miss in a class that the
-  specification lists (test-trans-campaign-model).
+  faults. Its detection of the campaign faults is in the README (Measured
+  results, test-trans-campaign-model).
 
 * Two to four flipped bits inside the span of an interrupted segment are not
   flagged as corrupt. The load skips that span without reading it, and

@@ -378,12 +378,11 @@ outputs pass trivially there and only Icarus covers the start from X. The
 model is rebuilt only when an input, an option or the name of the netlist
 changes.
 
-On the current sources the layout top maps to 123,944 cells. ``make xcheck``
-passes 51 checks in each of its two runs, with March C- on instance 3 in 659
-cycles, and ``make gate`` passes 51 checks, with every control output known
-by cycle 1 and March C- on all eight macros ended without fail in 20,499
-cycles, in about 27 minutes beside four layouts. ``make xcheck-rtl``, the
-stuck-at runs and ``make gate-verilator`` were not run on the current sources.
+On the current sources ``make xcheck`` and ``make gate`` pass on the netlist
+of ``make synth-pnr``. Their checks and cycle counts are in the README
+(Measured results). ``make gate`` took about 27 minutes beside four layouts.
+``make xcheck-rtl``, the stuck-at runs and ``make gate-verilator`` were not
+run on the current sources.
 
 The C++ harness does not run the netlist.
 
@@ -402,9 +401,8 @@ random values. ``c_fuse_pulse_cut`` is hit after that reset by
 test-fuse-cut, which cuts a program pulse with a core reset
 (``program_cut_in_pulse``).
 
-On the current sources ``make coverage`` measures 97.9 % of the line points
-(777 of 794) and 96.3 % of the branch points (909 of 944), and all 35 cover
-points below are hit.
+The line, branch and cover point figures that ``make coverage`` measures on
+the current sources are in the README (Measured results).
 
 ``make coverage`` checks that each of these was hit in its run
 (``dv/coverage/cmb_cover.sv``):

@@ -169,11 +169,11 @@ idle machine was made on these sources.
 
 ## Layout
 
-The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) maps to
-123,944 cells (`make synth-pnr`), about twice what routes in this machine's memory, so `make pnr`
-lays the block out unit by unit from the same `syn/config.mk` and `syn/constraints.sdc`, with
-`i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum delays on every port. The
-eight-macro top is synthesized and timed whole.
+The layout top of the pnr build (`cmb_pnr_top`, eight fakeram macros in four shapes) is about
+twice as large as what routes in this machine's memory (cell count in Synthesis and timing,
+Results), so `make pnr` lays the block out unit by unit from the same `syn/config.mk` and
+`syn/constraints.sdc`, with `i_clk` at 450 MHz, TCK at 50 MHz and separate minimum and maximum
+delays on every port. The eight-macro top is synthesized and timed whole (`make synth-pnr`).
 
 `make pnr` was run unit by unit on the current RTL and constraints. The port budgets of
 `syn/constraints.sdc` leave each unit only its own share of the period at every port. Between
@@ -186,9 +186,8 @@ ports of each unit and, in `cmb_reset`, from the last synchronizer flops to its 
 
 All sixteen units routed with no DRC violation and no negative slack at either corner, and
 `scripts/pnr_report.py` passed each one, so `make pnr` passes. The least setup margin at the slow
-corner is +56.6 ps, in `cmb_sequencer`. The least hold margin is +4.6 ps at the fast corner, in
-`cmb_reset`, whose outputs must hold for the driver's 4 % share, and +6.9 ps at the slow corner,
-in `cmb_regfile`.
+corner is in `cmb_sequencer`. The least hold margin at the fast corner is in `cmb_reset`, whose
+outputs must hold for the driver's 4 % share, and at the slow corner in `cmb_regfile`.
 
 | unit | cells | area (µm²) | utilization | WC setup / hold (ps) | BC setup / hold (ps) | reset release, WC setup / BC hold (ps) | DRC | routed signal nets | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -244,9 +243,7 @@ names the target that measured each figure.
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the chain and fuse walk proofs passed in the last loaded CI run, and the sequencer's proof timed out there as in the run before, where it passed when run again (prove 401 s, replay 73 s); the others were not rerun to the end | `make formal` |
 | mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.9 % of line points (777 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
-| hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | 1,834,746 states, no error, every state reaches idle | `make model` |
-| default build after synthesis (186,946 cells), worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | setup +825.8 ps (`i_clk`, the functional feed-through) and +3,895.0 ps (TCK), register to register +909.6 ps, hold +36.7 ps | `make synth-default` |
-| max build after synthesis (612,774 cells), the same slacks | 0 or more | setup +825.7 ps (`i_clk`) and +3,895.0 ps (TCK), register to register +884.8 ps, hold +36.7 ps (`i_clk`) and +36.2 ps (TCK). Chain controller +1,078.6 ps, command tree +1,233.3 ps | `make synth-max` |
-| layout top with its eight macros after synthesis (123,944 cells), the same slacks | 0 or more | setup +1,184.2 ps (`i_clk`) and +3,895.0 ps (TCK), hold +29.2 ps | `make synth-pnr` |
+| hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | no error, every state reaches idle (states and time in Fail capture hold protocol, Results) | `make model` |
+| default and max builds and the layout top after synthesis, worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | no negative slack in any of the three (cells and slacks in Synthesis and timing, Results) | `make synth-default`, `make synth-max`, `make synth-pnr` |
 | March C- on macro 3 (64 words) of the synthesized layout top in Icarus, started from X, once with TCK running and once with TCK still and TRST low from power-up | every control output known on leaving reset, RUN_CYCLES at most 10N + 64 = 704 | 51 of 51 checks in each run, every control output known by cycle 1 of the reset, RUN_CYCLES 659 | `make xcheck` |
 | March C- on all eight macros of the synthesized layout top in Icarus, started from X | the same, RUN_CYCLES at most 10N + 64 = 20,544 | 51 of 51 checks, RUN_CYCLES 20,499, no fail, every control output known by cycle 1 of the reset | `make gate` |
