@@ -651,8 +651,8 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # models and the fakeram models of dv/tb/pnr. `make xcheck` runs March C- on
 # one macro twice, once with TCK running from power-up and once with TCK held
 # still and i_trst_n low until the core resets are over (+tck_still). `make
-# gate` runs all eight macros (about half an hour). All fail on any control
-# output that is unknown after reset. GATE_NETLIST can name another netlist of
+# gate` runs all eight macros. All fail on any control output that is unknown
+# after reset. GATE_NETLIST can name another netlist of
 # the layout top, and GATE_PLUSARGS can add a stuck-at fault, such as
 # "+fakeram_stuck=g_mem[4] +stuck_addr=63 +stuck_bit=20 +stuck_value=1
 # +expect_fail=10".

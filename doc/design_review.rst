@@ -697,6 +697,5 @@ names the test or run that covers it.
      - The loop frames are reset with the rest of the sequencer.
      - ``make xcheck`` (both runs), ``make gate``, unit-seq, test-top
 
-The port budgets also take the clock edge at every unit's clock port as the
-same. The clock tree above the units is not laid out, and the known issues
-list this under Timing.
+The clock skew between the units is not in the port budgets (Known issues,
+Timing).

@@ -35,17 +35,11 @@ Gate level
 * Verilator 5.052 cannot run the flow's models of the ASAP7 flops. It turns
   the table primitive of a flop into a process that writes the flop state
   with a blocking assignment at the clock edge, and its schedule can run that
-  process before another flop on the same edge reads the state. The smallest
-  case is a shift register of eight DFFHQx4 cells joined by BUFx2 cells. In
-  Verilator a pulse reaches the second flop on the same edge as the first,
-  one cycle early, while Icarus moves it one stage per cycle. With the flow's
-  models every macro of the netlist failed most of its reads in March C-.
-  ``make gate-verilator`` replaces the two flops of the netlist (DFFHQx4 and
-  DFFASRHQNx1) with models in ``dv/gate`` that use nonblocking assignments,
-  and with only that change March C- passes on every macro. The
-  start-from-X checks stay with Icarus, because Verilator has no X, and the
-  harness cases (model comparison, the TAP run with a stuck-at cell) do not
-  run on the netlist.
+  process before another flop on the same edge reads the state. In a shift
+  register of eight DFFHQx4 cells joined by BUFx2 cells, a pulse reaches the
+  second flop on the same edge as the first, one cycle early, while Icarus
+  moves it one stage per cycle. ``make gate-verilator`` therefore uses flop
+  models of its own with nonblocking assignments (Verification, Gate level).
 
 Test results
 ============
@@ -174,8 +168,3 @@ Limits of the specification
   after the release, reading "performed normally once the core is out of
   reset" with the fixed latency, and allows the strobe up to ``FUSE_SENSE``
   + 1 cycles.
-* Assertions can fire in the first two cycles from random initial state,
-  before the reset synchronizer output is known. Most suites count them from
-  the end of the first reset, but the build and layout suites count them
-  from the start, so an assertion over state that is random before the first
-  reset also requires the reset to have been high in the previous cycle.

@@ -45,8 +45,11 @@ each other. It contains:
 
 ``Harness::reset_all`` waits for the power-on repair load to end, because
 START is refused while it runs. Assertions can fire in the first two cycles
-from random state, before the reset synchronizer output is known, so the
-suites that check assertions count them from the end of the first reset.
+from random state, before the reset synchronizer output is known. Some suites
+count assertion errors from the end of the first reset, but others, among
+them the build and layout suites, count them from the start. An assertion
+over state that is random before the first reset must therefore also require
+the reset to have been high in the previous cycle.
 
 Layout top
 ----------
