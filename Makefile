@@ -92,10 +92,13 @@ $(addprefix elab-default-,$(VARIANTS)): elab-default-%:
 	  echo "elab-default-$*: undriven nets above"; exit 1; fi
 
 # TESTS
-# Every suite writes its output to $(BUILD_DIR)/test/<suite>.out and ends it
-# with one count line. The summary adds them up and fails only on cases that
-# are not in dv/known_failures.txt.
+# Every suite writes its output to $(BUILD_DIR)/test/<suite>.out, which ends
+# with one count line and the exit status. The summary judges each output, adds
+# them up and fails on every failure but the cases of dv/known_failures.txt.
 TEST_DIR := $(abspath $(BUILD_DIR))/test
+
+# Wall-clock limit of a suite run and of a unit testbench's make, in seconds
+SUITE_LIMIT ?= 3600
 
 # One make builds every harness binary once, as a prerequisite of its suites, and
 # starts each suite as soon as its binary is ready. A suite whose binary fails
@@ -108,15 +111,14 @@ test:
 	@rm -rf $(TEST_DIR)/*.out $(TEST_DIR)/coverage
 	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(filter $(LONG_SUITES),$(SUITES)) \
 	  $(filter-out $(LONG_SUITES),$(SUITES))
-	@scripts/summarize.sh $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
+	@scripts/summarize.sh -k dv/known_failures.txt $(addprefix $(TEST_DIR)/,$(addsuffix .out,$(SUITES)))
 
 UNIT_MAKE = $(MAKE) --no-print-directory -C dv/unit/$(1) test BUILD_DIR=$(abspath $(BUILD_DIR))/unit/$(1)
 
 unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag: unit-%:
 	@mkdir -p $(TEST_DIR)
-	@$(call UNIT_MAKE,$*) > $(TEST_DIR)/$@.out 2>&1; status=$$?; \
-	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$@.out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$@.out; \
-	  echo "$@: $$(tail -n 1 $(TEST_DIR)/$@.out)"; exit $$status
+	@rm -f $(TEST_DIR)/$@.out; scripts/run_limited.sh $(SUITE_LIMIT) $(TEST_DIR)/$@.out $(call UNIT_MAKE,$*); \
+	  verdict=$$(scripts/summarize.sh $(TEST_DIR)/$@.out); status=$$?; echo "$$verdict" | head -n 1; exit $$status
 
 # Top-level harness: one Verilator model library per file list and option set,
 # shared by every test program of that build, and linked with the C++ harness,
@@ -221,13 +223,13 @@ $(eval $(call tb_rule,top_default,rtl/cmb_default.f,dv/tests/top/cmb_top_test.cp
 define run_suite
 	@mkdir -p $(TEST_DIR)
 	@rm -rf $(TEST_DIR)/coverage/$(1) && mkdir -p $(TEST_DIR)/coverage/$(1)
-	@$(MAKE) --no-print-directory $(BUILD_DIR)/tb/$(2)/$(2) > $(TEST_DIR)/$(1).out 2>&1 && \
-	  start=$$(date +%s) && (cd $(BUILD_DIR)/tb && CMB_COVERAGE_DIR=$(TEST_DIR)/coverage/$(1) ./$(2)/$(2) $(3) \
-	    >> $(TEST_DIR)/$(1).out 2>&1); status=$$?; \
-	  [ -z "$$start" ] || echo "$(BUILD_DIR)/tb/$(2)/$(2)" > $(TEST_DIR)/coverage/$(1)/binary; \
-	  grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out || echo "0 passed, 1 failed" >> $(TEST_DIR)/$(1).out; \
-	  echo "$(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TEST_DIR)/$(1).out | tail -n 1)" \
-	    "($$(( $$(date +%s) - $${start:-$$(date +%s)} )) s run)"; exit $$status
+	@if $(MAKE) --no-print-directory $(BUILD_DIR)/tb/$(2)/$(2) > $(TEST_DIR)/$(1).out 2>&1; then \
+	    start=$$(date +%s); scripts/run_limited.sh $(SUITE_LIMIT) $(TEST_DIR)/$(1).out env -C $(BUILD_DIR)/tb \
+	      CMB_COVERAGE_DIR=$(TEST_DIR)/coverage/$(1) ./$(2)/$(2) $(3); \
+	    echo "$(BUILD_DIR)/tb/$(2)/$(2)" > $(TEST_DIR)/coverage/$(1)/binary; \
+	  else echo "BUILD FAILED $(2)" >> $(TEST_DIR)/$(1).out; fi; \
+	  verdict=$$(scripts/summarize.sh $(TEST_DIR)/$(1).out); status=$$?; \
+	  echo "$$(echo "$$verdict" | head -n 1) ($$(( $$(date +%s) - $${start:-$$(date +%s)} )) s run)"; exit $$status
 endef
 
 test-top:

@@ -14,6 +14,11 @@ PRIM      := $(ROOT)/rtl/prim/cmb_keep_reg.sv
 REPAIR    := $(ROOT)/rtl/repair
 CHAIN_SRC := $(REPAIR)/cmb_repair_seg.sv $(REPAIR)/cmb_chain_tree.sv $(REPAIR)/cmb_chain_ctrl.sv
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 # sim(testbench, build, sources)
 define sim
 $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
@@ -24,10 +29,8 @@ $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $
 	@rm -f $(BUILD_DIR)/$(1)_$(2)/*.gch
 
 $(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
-	@$$< +verilator+quiet > $$@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ || echo "0 passed, 1 failed" >> $$@
-	@grep -E '^(FAIL|FIGURES)' $$@ | sed 's/^/$(1) $(2): /' || true
-	@echo "$(1) $(2): $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ | tail -n 1)"
+	@rm -f $$@; $(RUN) $$@ $$< +verilator+quiet
+	@grep -E '^FIGURES' $$@ | sed 's/^/$(1) $(2): /' || true
 
 RUNS += $(BUILD_DIR)/$(1)_$(2).log
 endef
@@ -46,7 +49,5 @@ endif
 .SECONDARY:
 .DEFAULT_GOAL := test
 
-# A run whose binary stops early has no summary line and counts as one failure.
 test: $(RUNS)
-	@cat $^ | awk '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^

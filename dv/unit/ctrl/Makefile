@@ -20,6 +20,11 @@ RF_SRC    := $(CORE)/cmb_regfile.sv $(CORE)/cmb_apb_slave.sv
 SCHED_SRC := $(CORE)/cmb_scheduler.sv
 FAB_SRC   := $(CORE)/cmb_fabric.sv
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 # sim(testbench, build, sources)
 define sim
 $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
@@ -30,9 +35,7 @@ $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $
 	@rm -f $(BUILD_DIR)/$(1)_$(2)/*.gch
 
 $(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
-	@$$< +verilator+quiet > $$@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ || echo "0 passed, 1 failed" >> $$@
-	@echo "$(1) $(2): $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$$$' $$@ | tail -n 1)"
+	@rm -f $$@; $(RUN) $$@ $$< +verilator+quiet
 
 RUNS += $(BUILD_DIR)/$(1)_$(2).log
 endef
@@ -55,7 +58,5 @@ endif
 .PHONY: test
 .SECONDARY:
 
-# A run whose binary stops early has no summary line and counts as one failure.
 test: $(RUNS)
-	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^

@@ -17,12 +17,16 @@ VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT -Wn
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl/prim/cmb_fifo.sv \
       $(ROOT)/rtl/diag/cmb_fail_log.sv $(ROOT)/rtl/diag/cmb_collector.sv
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test
 .SECONDARY:
 
 test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(BUILDS)))
-	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^
 
 $(BUILD_DIR)/%/Vcmb_collector_tb: cmb_collector_tb.sv $(ROOT)/rtl/diag/cmb_collector.sv \
   $(ROOT)/rtl/diag/cmb_fail_log.sv $(ROOT)/rtl/prim/cmb_fifo.sv $(ROOT)/rtl/pkg/cmb_pkg.sv
@@ -31,8 +35,5 @@ $(BUILD_DIR)/%/Vcmb_collector_tb: cmb_collector_tb.sv $(ROOT)/rtl/diag/cmb_colle
 	  > $(@D)/verilate.log 2>&1 || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_collector_tb
-	@$< +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "$*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+	@rm -f $@; $(RUN) $@ $< +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)

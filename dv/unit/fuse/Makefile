@@ -23,12 +23,18 @@ VFLAGS = --cc --exe --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign uniqu
          -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 CFLAGS = -std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/include
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test build clean
 .SECONDARY:
 
+# Every line but the cases, counts and exit status reaches the suite output
 test: $(foreach b,$(BUILDS),$(BUILD_DIR)/fuse_$(b).log)
-	@cat $^ | awk '/^PASS/ {next} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; next} \
-	  {print} END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@awk '!/^(PASS|FAIL) / && !/^[0-9]+ passed, [0-9]+ failed$$/ && !/^exit status /' $^
+	@$(ROOT)/scripts/summarize.sh $^
 
 build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vcmb_fuse_tb)
 
@@ -42,11 +48,8 @@ $(BUILD_DIR)/%/Vcmb_fuse_tb: cmb_fuse_tb.sv cmb_fuse_test.cpp $(MODEL_SRC) $(MOD
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fuse_%.log: $(BUILD_DIR)/%/Vcmb_fuse_tb
-	@$< --images=$(IMAGES) +verilator+rand+reset+2 +verilator+seed+1 > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "fuse $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+	@rm -f $@; $(RUN) $@ $< --images=$(IMAGES) +verilator+rand+reset+2 +verilator+seed+1
 
 clean:
 	rm -rf $(BUILD_DIR)

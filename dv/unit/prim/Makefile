@@ -14,12 +14,15 @@ JOBS      ?= 1
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT \
          --top-module tb_prim -O2 -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test
 
 test: $(BUILD_DIR)/prim.log
-	@grep -E '^FAIL' $< || true
-	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $< | tail -n 1
-	@grep -qE '^[0-9]+ passed, 0 failed$$' $<
+	@$(ROOT)/scripts/summarize.sh $<
 
 $(BUILD_DIR)/obj/Vtb_prim: tb_prim.sv $(wildcard $(ROOT)/rtl/prim/*.sv)
 	@mkdir -p $(@D)
@@ -27,7 +30,5 @@ $(BUILD_DIR)/obj/Vtb_prim: tb_prim.sv $(wildcard $(ROOT)/rtl/prim/*.sv)
 	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/prim.log: $(BUILD_DIR)/obj/Vtb_prim
-	@$< > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
+	@rm -f $@; $(RUN) $@ $<

@@ -25,14 +25,19 @@ VFLAGS = --cc --exe --build -Wall -Wno-fatal --assert -O2 --x-assign unique --x-
          -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 CFLAGS = -std=c++17 -I$(ROOT)/dv/model
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test build clean
 .SECONDARY:
 
-# Everything but the passing cases reaches the suite output, so the rate table
-# and the misses are seen there.
+# Everything but the cases, counts and exit status reaches the suite output, so
+# the rate table and the misses are seen there.
 test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(LOGS)))
-	@cat $^ | awk '/^PASS/ {next} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; next} {print} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@awk '!/^(PASS|FAIL) / && !/^[0-9]+ passed, [0-9]+ failed$$/ && !/^exit status /' $^
+	@$(ROOT)/scripts/summarize.sh $^
 
 build: $(BUILD_DIR)/model/cmb_ra_model_test $(BUILD_DIR)/obj/Vcmb_ra_tb
 
@@ -48,24 +53,18 @@ $(BUILD_DIR)/obj/Vcmb_ra_tb: cmb_ra_tb.sv cmb_ra_test.cpp $(RTL) $(MODEL_SRC) $(
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/model.log: $(BUILD_DIR)/model/cmb_ra_model_test
-	@$< > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "model: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+	@rm -f $@; $(RUN) $@ $<
 
 $(BUILD_DIR)/warnings.log: $(BUILD_DIR)/obj/Vcmb_ra_tb
-	@n=$$(grep -c '^%Warning' $(BUILD_DIR)/obj/verilate.log); \
+	@rm -f $@; $(RUN) $@ sh -c 'n=$$(grep -c "^%Warning" $(BUILD_DIR)/obj/verilate.log); \
 	  if [ "$$n" -eq 0 ]; then echo "PASS ra_verilator_warnings"; echo "1 passed, 0 failed"; \
-	  else grep -A3 '^%Warning' $(BUILD_DIR)/obj/verilate.log; \
+	  else grep -A3 "^%Warning" $(BUILD_DIR)/obj/verilate.log; \
 	    echo "FAIL ra_verilator_warnings  $$n warnings over all spare configurations"; \
-	    echo "0 passed, 1 failed"; fi > $@
-	@echo "warnings: $$(tail -n 1 $@)"
+	    echo "0 passed, 1 failed"; exit 1; fi'
 
 $(BUILD_DIR)/ra.log: $(BUILD_DIR)/obj/Vcmb_ra_tb
-	@$< --maps=$(MAPS) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "ra: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+	@rm -f $@; $(RUN) $@ $< --maps=$(MAPS) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -18,12 +18,16 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl
 VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2 \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test build clean
 .SECONDARY:
 
 test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(BUILDS)))
-	@cat $^ | awk '/^FAIL/ {print} /^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^
 
 build: $(addprefix $(BUILD_DIR)/,$(addsuffix /Vcmb_seq_tb,$(BUILDS)))
 
@@ -33,11 +37,8 @@ $(BUILD_DIR)/%/Vcmb_seq_tb: cmb_seq_tb.sv $(call RTL,%)
 	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_seq_tb
-	@$< > $@ 2>&1 || true
-	@grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "$*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@ | tail -n 1)"
+	@rm -f $@; $(RUN) $@ $<
 
 clean:
 	rm -rf $(BUILD_DIR)

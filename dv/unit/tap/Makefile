@@ -24,31 +24,30 @@ VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNU
          --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test build clean
 
 test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(PHASES)))
-	@cat $^ | awk '/^FAIL/ {print} / passed, .* failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^
 
 build: $(BUILD_DIR)/obj/Vtb_tap
 
 $(BUILD_DIR)/obj/Vtb_tap: tb_tap.sv $(RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(RTL) tb_tap.sv > $(@D)/verilate.log 2>&1 \
-	  || (cat $(@D)/verilate.log; exit 1)
+	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fixed_phase.log: $(BUILD_DIR)/obj/Vtb_tap
-	@$< +seed=$(SEED) +phase_ps=0 +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
-	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "fixed phase: $$(grep " passed, .* failed$$" $@)"
+	@rm -f $@; $(RUN) $@ $< +seed=$(SEED) +phase_ps=0 +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 $(BUILD_DIR)/random_phase.log: $(BUILD_DIR)/obj/Vtb_tap
-	@$< +seed=$(PHASE_SEED) +random_phase +verilator+rand+reset+2 +verilator+seed+$(PHASE_SEED) \
-	  > $@ 2>&1 || true
-	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "random phase: $$(grep " passed, .* failed$$" $@)"
+	@rm -f $@; $(RUN) $@ $< +seed=$(PHASE_SEED) +random_phase +verilator+rand+reset+2 \
+	  +verilator+seed+$(PHASE_SEED)
 
 clean:
 	rm -rf $(BUILD_DIR)

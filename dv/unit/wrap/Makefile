@@ -29,12 +29,16 @@ VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUS
 RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i)) \
        $(foreach i,$(LEAN_IDX),lean_$(i))
 
+# Every run is stopped after RUN_LIMIT seconds of wall-clock time. Its log ends
+# with its exit status, and scripts/summarize.sh judges it.
+RUN_LIMIT ?= 1800
+RUN       := $(ROOT)/scripts/run_limited.sh $(RUN_LIMIT)
+
 .PHONY: test build clean
 .SECONDARY:
 
 test: $(addprefix $(BUILD_DIR)/,$(addsuffix .log,$(RUNS)))
-	@cat $^ | awk '/^FAIL/ {print} / passed, .* failed$$/ {p += $$1; f += $$3} \
-	  END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}'
+	@$(ROOT)/scripts/summarize.sh $^
 
 build: $(addprefix $(BUILD_DIR)/,$(addsuffix /Vcmb_wrap_tb,$(RUNS)))
 
@@ -43,14 +47,11 @@ $(BUILD_DIR)/%/Vcmb_wrap_tb: $(TB) $(wildcard $(ROOT)/rtl/wrap/*.sv) $(ROOT)/rtl
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -GINST_IDX=$(lastword $(subst _, ,$*)) -GSEED=$(SEED) \
 	  -Mdir $(@D) $(call RTL,$(firstword $(subst _, ,$*))) $(TB) > $(@D)/verilate.log 2>&1 \
-	  || (cat $(@D)/verilate.log; exit 1)
+	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
 	@rm -f $(@D)/*.gch
 
-# A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_wrap_tb
-	@$< +verilator+rand+reset+2 +verilator+seed+$(SEED) > $@ 2>&1 || true
-	@grep -q ' passed, .* failed$$' $@ || echo "0 passed, 1 failed" >> $@
-	@echo "$*: $$(grep " passed, .* failed$$" $@ | tail -1)"
+	@rm -f $@; $(RUN) $@ $< +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 clean:
 	rm -rf $(BUILD_DIR)/default_* $(BUILD_DIR)/max_* $(BUILD_DIR)/lean_*
