@@ -51,6 +51,9 @@ EVENTS_chain       := 6
 # clocks run, so that the ghost watches a new command after each one.
 ARGS_bridge := +period=5000 +reset_cycles=40
 
+# Wall-clock limit of a bench run, in seconds
+SIM_LIMIT ?= 1800
+
 # The procedural bench uses blocking assignments, initialized variables, and
 # only the low stimulus bits of a wrapper.
 VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-UNUSEDSIGNAL \
@@ -79,10 +82,15 @@ all:
 # sby writes a file named after its verdict into the work folder. Only PASS
 # passes, so a counterexample, an error and a time-out all fail. A proof with
 # tasks runs them one after the other and passes only if each one does. Its
-# log holds the logs of all tasks.
+# log holds the logs of all tasks. Tasks of the .sby file that differ from
+# TASKS_<proof> fail the proof, because a task left out would never run.
 $(addprefix prove-,$(PROOFS)): prove-%:
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(BUILD_DIR)/$* $(BUILD_DIR)/$*.sby.log $(addprefix $(BUILD_DIR)/$*_,$(TASKS_$*))
+	@tasks=$$(cd $(ROOT)/formal && $(SBY) --dumptasks cmb_$*.sby | sort | xargs); \
+	  [ "$$tasks" = "$$(echo $(TASKS_$*) | tr ' ' '\n' | sort | xargs)" ] || { \
+	    echo "FAIL $@ (tasks of cmb_$*.sby: $${tasks:-none}, TASKS_$*: $(or $(TASKS_$*),none))" \
+	      > $(BUILD_DIR)/$@.result; exit 1; }
 	@cd $(ROOT)/formal && verdict=PASS; notes=; \
 	  for task in $(or $(TASKS_$*),-); do \
 	    if [ $$task = - ]; then task=; work=$(BUILD_DIR)/$*; else work=$(BUILD_DIR)/$*_$$task; fi; \
@@ -96,12 +104,20 @@ $(addprefix prove-,$(PROOFS)): prove-%:
 	  echo "$$verdict $@ ($$notes)" > $(BUILD_DIR)/$@.result
 
 # BENCHES
+# A bench passes with its PASS line and a clean end (scripts/summarize.sh).
 $(addprefix sim-,$(PROOFS)): sim-%:
 	@mkdir -p $(BUILD_DIR)/sim_$*
-	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$(or $(FV_$*),$*)_fv \
+	@rm -f $(BUILD_DIR)/$@.log
+	@cd $(ROOT) && if $(VERILATOR) $(VFLAGS) -DFV_TOP=cmb_$(or $(FV_$*),$*)_fv \
 	  -DFV_EVENT_W=$(or $(EVENTS_$(or $(FV_$*),$*)),4) -Mdir $(BUILD_DIR)/sim_$* \
 	  $(RTL_$*) formal/cmb_$(or $(FV_$*),$*)_fv.sv formal/cmb_fv_bench.sv -o sim \
-	  > $(BUILD_DIR)/sim_$*.build.log 2>&1 \
-	  && $(BUILD_DIR)/sim_$*/sim +name=$@ +verilator+seed+1 $(ARGS_$*) > $(BUILD_DIR)/$@.log 2>&1; \
-	  if grep -qx "PASS $@" $(BUILD_DIR)/$@.log; then echo "PASS $@" > $(BUILD_DIR)/$@.result; \
-	  else echo "FAIL $@ ($(BUILD_DIR)/$@.log)" > $(BUILD_DIR)/$@.result; fi
+	  > $(BUILD_DIR)/sim_$*.build.log 2>&1; then \
+	    scripts/run_limited.sh $(SIM_LIMIT) $(BUILD_DIR)/$@.log $(BUILD_DIR)/sim_$*/sim +name=$@ \
+	      +verilator+seed+1 $(ARGS_$*); \
+	    verdict=$$(scripts/summarize.sh $(BUILD_DIR)/$@.log | head -n 1); log=$(BUILD_DIR)/$@.log; \
+	  else verdict="$@: build failed"; log=$(BUILD_DIR)/sim_$*.build.log; fi; \
+	  reason=$${verdict#$@: }; \
+	  grep -qx "PASS $@" $$log || [ "$$reason" != "1 passed, 0 failed" ] || reason="no PASS line"; \
+	  if [ "$$reason" = "1 passed, 0 failed" ]; then \
+	    echo "PASS $@" > $(BUILD_DIR)/$@.result; \
+	  else echo "FAIL $@ ($${reason#FAIL, }, $$log)" > $(BUILD_DIR)/$@.result; fi
