@@ -7,10 +7,11 @@ operator in a fixed order, and appends the rows to the table. Rows already in th
 table are kept, so later draws only add rows.
 
 run: applies each active row to a copy of rtl/, builds and runs the row's test
-against the copy, and counts the mutant killed when the test reports a failure
-or its cycle watchdog fires. A test may name the cases that kill the mutant
-after a colon (mutant-wrap:default_0), which reach make as CASES. A build error
-is reported as such, never as a kill.
+against the copy, and counts the mutant killed when a run of the test ends
+normally with a failed case, an assertion stop or its cycle watchdog. A test may
+name the cases that kill the mutant after a colon (mutant-wrap:default_0), which
+reach make as CASES. A build error, a wall-clock time-out and a run killed by a
+signal are reported as such, never as a kill.
 A row with eqy proofs in dv/mutants/equivalence is proved equivalent instead,
 and a row in dv/mutants/waivers.txt is reported with its reason.
 """
@@ -22,6 +23,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -234,6 +236,73 @@ def proof_files(row):
                   + glob.glob(os.path.join(PROOF_DIR, row["id"] + "_*.eqy")))
 
 
+# Verdict lines of scripts/summarize.sh, one per suite or bench run: a count for a
+# clean end, else FAIL and the reason. A suite adds its run time.
+VERDICT = re.compile(r"^(\S+): (?:(\d+) passed, (\d+) failed|FAIL, (.*?))(?: \(\d+ s run\))?$", re.M)
+
+# Cycle watchdog messages of the top-level harness, the model tests and the unit
+# testbenches, each as printed
+WATCHDOGS = re.compile(
+    r"^(  WATCHDOG \S+: cycle \d+ passed the limit \d+"
+    r"|WATCHDOG .+: \d+ slots, limit \d+"
+    r"|WATCHDOG \S+ after \d+ cycles"
+    r"|WATCHDOG runner after \d+ cycles"
+    r"|WATCHDOG \S+ lane \d+"
+    r"|FAIL watchdog in \S*"
+    r"|FAIL timeout)$", re.M)
+
+
+def session_processes(session):
+    found = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rpartition(")")[2].split()
+        except OSError:
+            continue
+        if fields[0] != "Z" and int(fields[3]) == session:
+            found.append(int(entry))
+    return found
+
+
+def end_session(session):
+    # The run rules start each bench under timeout, which moves it to a process
+    # group of its own, so every process of the session is killed.
+    for _ in range(50):
+        processes = session_processes(session)
+        if not processes:
+            return
+        for pid in processes:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(0.1)
+
+
+SESSIONS = set()
+
+
+def run_command(command, timeout, env=None):
+    """Runs a command in a session of its own, which is ended with it. Returns the
+    exit status, None after a time-out, and the output."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", env=env, start_new_session=True)
+    SESSIONS.add(process.pid)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        status = process.returncode
+    except subprocess.TimeoutExpired:
+        status = None
+    end_session(process.pid)
+    SESSIONS.discard(process.pid)
+    if status is None:
+        output, _ = process.communicate()
+    return status, output
+
+
 def run_proofs(row, timeout, build_dir):
     """Runs the eqy proofs of a row, if it has any; None when there are none."""
     proofs = proof_files(row)
@@ -241,13 +310,9 @@ def run_proofs(row, timeout, build_dir):
         return None
     for proof in proofs:
         stem = os.path.splitext(os.path.basename(proof))[0]
-        try:
-            result = subprocess.run(
-                ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", os.path.join(build_dir, "eqy", stem), proof],
-                capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return False
-        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+        status, output = run_command(
+            ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", os.path.join(build_dir, "eqy", stem), proof], timeout)
+        if status != 0 or "DONE (PASS" not in output:
             return False
     return True
 
@@ -278,16 +343,20 @@ def run_one(row, timeout, build_dir):
     command = ["make", "--no-print-directory", "-j", str(JOBS_PER_RUN), "-C", work, f"JOBS={JOBS_PER_RUN}", target]
     if cases:
         command.append("CASES=" + cases.replace(",", " "))
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, env=env)
-        output = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
+    status, output = run_command(command, timeout, env)
+    if status is None:
         return "broken", f"FAIL mutant_{row['id']} wall-clock time-out, not a kill"
-    # A top-level suite keeps its build log in its own output file and prints
-    # only its count line, which a failed build sets to one failure.
-    for suite_out in sorted(glob.glob(os.path.join(work, "build", "test", "*.out"))):
-        with open(suite_out, errors="replace") as handle:
-            output += handle.read()
+    # A top-level suite keeps its build log and its run in its own output file,
+    # and a unit testbench keeps each run in a log of its unit folder.
+    verdicts = output
+    for log in sorted(glob.glob(os.path.join(work, "build", "test", "*.out"))
+                      + glob.glob(os.path.join(work, "build", "unit", "*", "*.log"))):
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        if log.endswith(".out"):
+            output += text
+        if WATCHDOGS.search(text) and not re.search(r"^(exit status \d+ \(signal|wall-clock time-out)", text, re.M):
+            verdicts += f"\n{os.path.splitext(os.path.basename(log))[0]}: FAIL, watchdog\n"
     # Only the log is kept, because every copy builds its own models
     for entry in os.listdir(work):
         path = os.path.join(work, entry)
@@ -299,10 +368,31 @@ def run_one(row, timeout, build_dir):
         handle.write(output)
     if re.search(r"^BUILD FAILED", output, re.M):
         return "broken", f"FAIL mutant_{row['id']} build error, not a kill"
-    # Suites run through the top Makefile prefix their count line with the suite name.
-    if re.search(r"^(\S+: )?[0-9]+ passed, [1-9][0-9]* failed", output, re.M) or "WATCHDOG" in output:
-        return "killed", f"PASS mutant_{row['id']} killed by {row['test']}"
-    if re.search(r"^(\S+: )?[0-9]+ passed, 0 failed", output, re.M):
+    return classify(row, verdicts)
+
+
+def classify(row, output):
+    """A run that ends normally with a failed case, an assertion stop of its
+    testbench or the testbench's watchdog kills the mutant. Any other end that is
+    not clean, such as a crash, a signal from outside or a time-out, leaves it
+    not run unless another run killed it."""
+    killers = []
+    not_run = []
+    clean = 0
+    for name, _, failed, reason in VERDICT.findall(output):
+        if reason in ("assertion stop", "watchdog"):
+            killers.append(f"{name} {reason}")
+        elif reason:
+            not_run.append(f"{name} {reason}")
+        elif int(failed):
+            killers.append(name)
+        else:
+            clean += 1
+    if killers:
+        return "killed", f"PASS mutant_{row['id']} killed by {row['test']} ({', '.join(killers)})"
+    if not_run:
+        return "broken", f"FAIL mutant_{row['id']} not a kill: {'; '.join(not_run)}"
+    if clean:
         return "survived", f"FAIL mutant_{row['id']} survived {row['test']}: {row['file']}:{row['line']}"
     return "broken", f"FAIL mutant_{row['id']} test printed no count line"
 
@@ -316,6 +406,16 @@ def command_run(args):
         print("0 passed, 1 failed")
         return 1
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "broken": 0, "missing": 0}
+
+    # A stopped run ends the sessions of the rows in progress
+    def stop(number, _frame):
+        for session in list(SESSIONS):
+            end_session(session)
+        print(f"stopped by {signal.Signals(number).name}", flush=True)
+        os._exit(1)
+
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     def timed(row):
         start = time.monotonic()
