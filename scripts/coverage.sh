@@ -124,13 +124,29 @@ echo "lowest files (all in $out/files.txt, missed points in $out/missed.txt):"
 head -n 6 "$out/files.txt"
 
 # COVER POINTS
-# The test plan names its cover points as bullets ``name`` under the heading
-# "Cover points". Each is the label of a cover property in dv/coverage.
+# The test plan names its cover points as bullets ``name`` in the section
+# "Cover points", down to the next heading of the same level. Each is the label
+# of a cover property in dv/coverage. A bullet of another form fails.
 grep -a $'\x01t\x02user\x01' "$out/merged.dat" | sed -E $'s/.*\x01o\x02([^\x01]*)\x01.* ([0-9]+)$/\\1 \\2/' \
   | awk '{ s[$1] += $2 } END { for (n in s) print n, s[n] }' | sort > "$out/covers.txt"
-plan=$(awk '/^[=~^-]+$/ { on = (title == "Cover points"); next } { title = $0 }
-  on && /^\* ``[a-z_0-9]+``/ { match($0, /``[a-z_0-9]+``/); print substr($0, RSTART + 2, RLENGTH - 4) }' \
-  doc/verification.rst)
+listing=$(awk '
+  /^[=~^-]+$/ && title != "" {
+    if (on && substr($0, 1, 1) == level) on = 0
+    if (title == "Cover points") { on = 1; level = substr($0, 1, 1) }
+    title = ""
+    next
+  }
+  { title = $0 }
+  on && /^[[:space:]]*[-*+][[:space:]]/ {
+    if ($0 ~ /^\* ``[A-Za-z_][A-Za-z0-9_]*``(: .*)?$/) {
+      match($0, /``[A-Za-z0-9_]+``/)
+      print "point", substr($0, RSTART + 2, RLENGTH - 4)
+    } else print "unparsed", $0
+  }' doc/verification.rst)
+plan=$(echo "$listing" | sed -n 's/^point //p')
+while IFS= read -r bullet; do
+  result FAIL "cover points: bullet not of the form * \`\`name\`\`: $bullet"
+done < <(echo "$listing" | sed -n 's/^unparsed //p')
 if [ -z "$plan" ]; then
   echo "cover properties in the run (none is in the test plan):"
   sed 's/^/  /' "$out/covers.txt"
