@@ -12,9 +12,9 @@ values come from the testbenches' own computations or from the reference
 model, never from the design.
 
 Every suite prints ``PASS name`` or ``FAIL name`` per case and ends with one
-``N passed, N failed`` line. A suite that crashes or prints no count line is
-counted as a failure. Seeds are fixed, and the harness starts every register
-from random values (Verilator ``--x-initial unique`` with reset mode 2).
+``N passed, N failed`` line, which CI reads together with the suite's exit
+status (see CI). Seeds are fixed, and the harness starts every register from
+random values (Verilator ``--x-initial unique`` with reset mode 2).
 
 Harness
 =======
@@ -1014,9 +1014,8 @@ file, line, class, old and new text and the make target that kills it.
 ``scripts/mutants.py draw`` takes the lines with ``shuf`` from the given files,
 half from control files where there are any, and changes each line with the
 first operator of a fixed list that applies. ``make mutants`` applies every
-active row to a copy of the tree and runs its target there. A build error or a
-wall-clock time-out counts as not run, whereas the cycle watchdog of a
-testbench counts as a kill.
+active row to a copy of the tree and runs its target there. CI below says
+which ends of a run kill a mutant.
 
 Rows are only added. A row is retired, with the reason in its ``active``
 column, when it does not build or its line is gone, and a redraw on the same
@@ -1302,3 +1301,73 @@ Abstractions and limits:
   ``FUSE_STATUS.attempts`` have no proof. Their saturation is reached in
   unit-wrap and test-fuse-load, where the assertions ``a_count_saturates``
   and ``a_attempts_saturates`` check it.
+
+CI
+==
+
+``.ci/run`` runs lint and elaboration, ``make test``, ``make formal`` beside
+the tests, ``make coverage`` and ``make mutants``, and ends with one
+``N passed, N failed`` line over all stages.
+
+Each test program, unit testbench run, formal bench and CI stage after the
+tests runs through ``scripts/run_limited.sh``. It stops the run at a
+wall-clock limit and closes the run's log with its exit status.
+``scripts/summarize.sh`` then judges the log. A run ends cleanly when all of
+these hold:
+
+* its log holds exactly one count line, with at least one case;
+* its exit status is 0, or it is non-zero and the count line has failed cases
+  (the C++ programs exit with 1 on a failed case, the Verilog testbenches with
+  0 after ``$finish``);
+* only Verilator's end of simulation, make's report of a failed recipe and the
+  exit status follow the count line;
+* no ``FAIL`` line is printed when no case failed.
+
+The failed cases of a run that ended cleanly are counted from its count line.
+Every other end counts as one failed case, whatever the count line says. This
+covers a crash or any other signal, a time-out, a build failure, a missing or
+second count line, ``0 passed, 0 failed`` and anything printed after the
+count line, such as ``%Error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall-clock limit
+   * - top-level suite, make of a unit testbench folder (``SUITE_LIMIT``)
+     - 3,600 s
+   * - one unit testbench run (``RUN_LIMIT``), one formal bench
+       (``SIM_LIMIT``)
+     - 1,800 s
+   * - one mutant row (``scripts/mutants.py run --timeout``)
+     - 1,800 s
+   * - CI stage formal
+     - 7,200 s
+   * - CI stage coverage
+     - 3,600 s
+   * - CI stage mutants
+     - 14,400 s
+
+A proof passes only when sby reports PASS for each of its tasks, and the tasks
+of its ``.sby`` file must be those of ``TASKS_<proof>`` in
+``formal/Makefile``. ``make coverage`` fails on a bullet in the Cover points
+section that is not a ``*`` followed by a cover point name in double
+back-quotes, alone or before a colon and its description.
+
+``dv/known_failures.txt`` lists failing cases by suite (or CI stage) and case
+name, each with its reason in ``doc/known_issues.rst``. A listed case is
+counted as failed, but it fails neither ``make test`` nor CI. Only the failed
+cases of a run that ended cleanly can be listed. A listed case that passes or
+is missing from its suite's output fails, and so does an entry that names no
+suite of the CI run. The final line of ``.ci/run`` counts the known failures
+as failed, the lines above it name them, and the run exits with 0 only when
+every failure is a known one.
+
+A mutant is killed when a run of its target ends with a failed case, with an
+assertion stop of a Verilog testbench (``%Error: ... Verilog $stop`` and exit
+status 1), or after the cycle watchdog message that its harness or testbench
+prints. A build error, a wall-clock time-out, a crash and a signal from
+outside, such as the out-of-memory killer, are no kill, and the row counts as
+not run. Each row's make and each eqy proof runs in a session of its own, and
+every process of that session is killed when the row ends or times out,
+including the benches that ``timeout`` moved to process groups of their own.
