@@ -4,6 +4,8 @@ replay
 
 [options]
 prove: mode prove
+# k-induction of length 3, so the proof is unbounded
+prove: depth 3
 replay: mode bmc
 # Bounded at 20 cycles from reset, in which a test pass reaches its sixth
 # instruction.
@@ -11,12 +13,7 @@ replay: depth 20
 timeout 900
 
 [engines]
-# The anytime schedule of PDR follows wall time, so one run can stall on a
-# loaded machine. Three SAT seeds run side by side and the first proof ends the
-# task.
-prove: abc pdr
-prove: abc pdr -S 1
-prove: abc pdr -S 2
+prove: smtbmc yices
 replay: abc bmc3
 
 [script]

@@ -73,18 +73,19 @@ module cmb_seq_fv
   // selections and the ROM length held during a run, as the register file and
   // the scheduler keep them. Microcode is written only while idle. The register
   // file still reads busy in the done pulse's cycle.
-  logic                    busy;
-  logic                    done_pulse;
-  logic                    start;
-  logic                    abort;
-  mode_reg_t               mode_r;
-  logic      [ STEP_W-1:0] budget_r;
-  logic                    grp_empty_r;
-  logic                    rom_sel_empty_r;
-  logic      [DEPTH_W-1:0] rom_len_r;
-  logic                    ucode_we;
-  logic      [   PC_W-1:0] ucode_addr;
-  logic      [INSTR_W-1:0] ucode_wdata;
+  logic                          busy;
+  logic                          done_pulse;
+  logic                          start;
+  logic                          abort;
+  mode_reg_t                     mode_r;
+  logic      [BUDGET_FREE_W-1:0] budget_r;
+  logic      [       STEP_W-1:0] step_budget;
+  logic                          grp_empty_r;
+  logic                          rom_sel_empty_r;
+  logic      [              1:0] rom_len_r;
+  logic                          ucode_we;
+  logic      [         PC_W-1:0] ucode_addr;
+  logic      [      INSTR_W-1:0] ucode_wdata;
 
   assign start = start_pick && !busy && !done_pulse;
   assign abort = abort_pick && busy;
@@ -98,12 +99,14 @@ module cmb_seq_fv
       rom_len_r       <= '0;
     end else if (!busy && !start) begin
       mode_r          <= mode_in;
-      budget_r        <= STEP_W'(budget_in);
+      budget_r        <= budget_in;
       grp_empty_r     <= grp_empty_in;
       rom_sel_empty_r <= rom_sel_empty_in;
-      rom_len_r       <= DEPTH_W'(rom_len_in);
+      rom_len_r       <= rom_len_in;
     end
   end
+
+  assign step_budget = STEP_W'(budget_r);
 
   // Programs are loaded in the bench only. The proof's store returns any word.
   assign ucode_we    = ucode_pick && !busy && !start;
@@ -140,7 +143,7 @@ module cmb_seq_fv
       .i_abort        (abort),
       .i_mode         (mode_r),
       .i_retest_en    (retest_en),
-      .i_step_budget  (budget_r),
+      .i_step_budget  (step_budget),
       .i_ucode_we     (ucode_we),
       .i_ucode_addr   (ucode_addr),
       .i_ucode_wdata  (ucode_wdata),
@@ -161,7 +164,7 @@ module cmb_seq_fv
       .o_retest_pass  (),
       .o_grp_end      (),
       .i_rom_sel_empty(rom_sel_empty_r),
-      .i_rom_len      (rom_len_r),
+      .i_rom_len      (DEPTH_W'(rom_len_r)),
       .o_rom_run      (),
       .o_slot         (slot),
       .i_hold         (hold),
@@ -224,6 +227,7 @@ module cmb_seq_fv
   // TRANSPARENT RUN GHOST
   // The passes and the memory state s as the harness follows them from the
   // instructions executed, and the ABORT, issue and end slot of each pass.
+  logic            program_end;
   logic            predict_end;
   logic            test_end;
   logic            trans_run_r;
@@ -245,9 +249,11 @@ module cmb_seq_fv
   logic            rules_ok;
   logic            test_clean;
 
-  assign predict_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && trans_run_r && !test_pass_r
+  // In the built-in set only the END of the last algorithm ends a pass.
+  assign program_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END)
                     && ((mode_r.src != SRC_BUILTIN_SET) || (u_seq.dec_pc == PC_W'(ROM_LAST)));
-  assign test_end = exec && (instr[INSTR_W-1-:OPCODE_W] == OPC_END) && test_running_r;
+  assign predict_end = program_end && trans_run_r && !test_pass_r;
+  assign test_end = program_end && test_running_r;
   assign held = abort_in_test_r || (abort && test_running_r);
 
   always_ff @(posedge i_clk) begin
@@ -333,7 +339,7 @@ module cmb_seq_fv
                  && (u_seq.u_loop.depth_r == '0) && (u_seq.u_loop.lfsr_r == LFSR_SEED)
                  && (u_seq.u_loop.pattern_r == PAT_SOLID) && (u_seq.u_loop.walk_r == '0)
                  && (u_seq.u_loop.iter_r == '0)
-                 && (u_seq.group_steps_r == '0) && (u_seq.at_budget_r == (budget_r == '0))
+                 && (u_seq.group_steps_r == '0) && (u_seq.at_budget_r == (step_budget == '0))
                  && !u_seq.mem_state_r && !u_seq.elem_active && !u_seq.pause_active_r;
 
   assign rules_ok = instr_rules_ok(instr, mem_state_r);
@@ -367,6 +373,17 @@ module cmb_seq_fv
       default:   ok = !state;
     endcase
     return ok;
+  endfunction
+
+  function automatic logic compares(input logic [INSTR_W-1:0] word);
+    elem_instr_t as_elem;
+    logic        found;
+    as_elem = elem_instr_t'(word);
+    found   = 1'b0;
+    for (int j = 0; j < MAX_OPS; j++) begin
+      found = found || ((OP_IDX_W'(j) <= as_elem.last_op) && (as_elem.ops[j].kind == OP_READ));
+    end
+    return found;
   endfunction
 
   function automatic logic state_after(input logic [INSTR_W-1:0] word, input logic state);
@@ -412,7 +429,7 @@ module cmb_seq_fv
            || ((instr[INSTR_W-1-:OPCODE_W] == 4'h2) && (as_bg.pat_mask == '0));
   end
 
-  assign at_budget   = (STEP_W'(group_exec_r) == budget_r);
+  assign at_budget   = (STEP_W'(group_exec_r) == step_budget);
   assign error_taken = take && !abort && (take_err != ERR_NONE);
   assign waiting     = running && !hold && !abort && engine_free && !take;
 
@@ -458,19 +475,172 @@ module cmb_seq_fv
   always_ff @(posedge i_clk) steps_full_r <= rst_n && !start && (steps == '1);
 
   // DESIGN STATE
-  // The budget proof needs the relation between the executed count and the
-  // sequencer's own budget registers, which holds through every run.
+  // The prove task is a k-induction, so every relation between the ghost and
+  // the sequencer that the properties rest on is stated below and proved as a
+  // property of its own.
+
+  // Run control states
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_START = 3'd1;
+  localparam logic [2:0] STATE_GROUP = 3'd2;
+  localparam logic [2:0] STATE_RUN = 3'd3;
+  localparam logic [2:0] STATE_DRAIN = 3'd4;
+  localparam logic [2:0] STATE_ROM = 3'd5;
+  localparam logic [2:0] STATE_RETEST = 3'd6;
+
+  logic [2:0] state;
+
+  assign state = u_seq.state_r;
+
+  // Executed count and budget registers
   logic budget_ok;
 
-  assign budget_ok = (u_seq.budget_m1_r == budget_r - 1'b1)
+  assign budget_ok = (u_seq.budget_m1_r == step_budget - 1'b1)
                   && (u_seq.group_steps_r == STEP_W'(group_exec_r))
-                  && (u_seq.at_budget_r == (u_seq.group_steps_r == budget_r));
+                  && (u_seq.at_budget_r == (u_seq.group_steps_r == step_budget));
 
-  // The run flags and the done pulse leave flops of their own. The budget proof
-  // is stated on the state register and closes faster that way.
+  // Run flags and state register
   logic flags_ok;
 
-  assign flags_ok = (busy == (u_seq.state_r != 3'd0)) && (!done_pulse || !busy);
+  assign flags_ok = (busy == (state != STATE_IDLE)) && (!done_pulse || !busy);
+
+  // Run kind, pass and legal MODE
+  logic run_ok;
+
+  assign run_ok = (trans_run_r == u_seq.trans_r) && (test_pass_r == u_seq.test_pass_r)
+               && (!mode_r.transparent || (mode_r.src != SRC_ROM_TEST))
+               && !(mode_r.transparent && mode_r.retest) && !(u_seq.trans_r && u_seq.retest_r)
+               && !(u_seq.trans_r && u_seq.rom_run_r) && ((state != STATE_RETEST) || u_seq.retest_r)
+               && ((state != STATE_ROM) || u_seq.rom_run_r) && !(u_seq.retest_r && u_seq.rom_run_r)
+               && (u_seq.trans_r || (!u_seq.test_pass_r && (slot.tmode == TM_OFF)))
+               && (mode_r.alg <= ALG_TRANS_MARCH_CM)
+               && (state <= STATE_RETEST);
+
+  // Decode register and its word
+  logic decode_ok;
+
+  always_comb begin
+    logic is_element;
+    logic is_end;
+    logic rules_ok_0;  // entered with s = 0
+    logic rules_ok_1;
+    logic after_0;
+    logic after_1;
+    logic has_compare;
+    is_element = (instr[INSTR_W-1-:OPCODE_W] == OPC_ELEMENT);
+    is_end = (instr[INSTR_W-1-:OPCODE_W] == OPC_END);
+    rules_ok_0 = instr_rules_ok(instr, 1'b0);
+    rules_ok_1 = instr_rules_ok(instr, 1'b1);
+    after_0 = state_after(instr, 1'b0);
+    after_1 = state_after(instr, 1'b1);
+    has_compare = compares(instr);
+    decode_ok = ((state == STATE_RUN) || (state == STATE_DRAIN))
+             && (u_seq.dec_opcode == opcode_e'(instr[INSTR_W-1-:OPCODE_W]))
+             && (u_seq.dec_illegal == illegal) && (u_seq.dec_has_cmp == has_compare)
+             && (!is_element || (((!u_seq.dec_not_read && u_seq.dec_pol_ok[0]) == rules_ok_0)
+             && ((!u_seq.dec_not_read && u_seq.dec_pol_ok[1]) == rules_ok_1)))
+             && (after_0 == (u_seq.dec_writes && u_seq.dec_write_pol))
+             && (after_1 == (!u_seq.dec_writes || u_seq.dec_write_pol))
+             && (pc_err || (u_seq.dec_final == (is_end && ((mode_r.src != SRC_BUILTIN_SET)
+             || (u_seq.dec_pc == PC_W'(ROM_LAST))))));
+    decode_ok = decode_ok || !u_seq.dec_valid;
+  end
+
+  // Element, pause and memory state
+  logic engine_ok;
+
+  assign engine_ok = ((state == STATE_RUN) || (!u_seq.elem_active && !u_seq.pause_active_r))
+                  && (!u_seq.elem_active || (u_seq.u_elem.tmode_r == u_seq.elem_tmode))
+                  && (mem_state_r == u_seq.mem_state_r);
+
+  // A test pass ends with its END, which leaves the check slot to issue, or
+  // with a close under a held ABORT, which ends the run aborted.
+  logic in_test;
+  logic pass_ok;
+  logic end_slot_ok;
+  logic issued_ok;
+
+  assign in_test = (state == STATE_RUN) && u_seq.trans_r && u_seq.test_pass_r;
+
+  assign pass_ok = (in_test ? test_running_r
+                  : (!test_running_r
+                  || (aborted && (((state == STATE_DRAIN) && u_seq.final_r) || (state == STATE_IDLE)))))
+                && (u_seq.held_r == (abort_in_test_r && (state == STATE_RUN)))
+                && (!u_seq.held_r || in_test)
+                && (!abort_in_test_r || (state == STATE_RUN) || (state == STATE_IDLE)
+                  || ((state == STATE_DRAIN) && u_seq.final_r && aborted));
+
+  assign end_slot_ok = (u_seq.end_slot_r == TM_OFF)
+                    || ((state == STATE_DRAIN) && (32'(u_seq.drain_left_r) == DRAIN + 1)
+                    && u_seq.trans_r && u_seq.test_pass_r
+                    && (((u_seq.end_slot_r == TM_CHECK) && !abort_in_test_r
+                    && !test_running_r)
+                    || ((u_seq.end_slot_r == TM_CLOSE) && u_seq.final_r && aborted && abort_in_test_r
+                    && !mem_state_r)));
+
+  assign issued_ok = (!test_issued_r || ((state == STATE_RUN) && test_running_r)
+                      || ((state == STATE_DRAIN) && ((u_seq.end_slot_r != TM_OFF)
+                      || (((slot.tmode == TM_CHECK) || (slot.tmode == TM_CLOSE))
+                      && (32'(u_seq.drain_left_r) == DRAIN)))))
+                  && (!pass_ended_r || (u_seq.trans_r && ((state == STATE_IDLE)
+                      || (state == STATE_GROUP) || (state == STATE_DRAIN))));
+
+  // A run with an empty selection goes from its start cycles straight to
+  // the drain of error 6.
+  logic empty_ok;
+
+  assign empty_ok = (!busy || ((u_seq.rom_run_r == (mode_r.src == SRC_ROM_TEST))
+                   && (empty_run_r == u_seq.no_instance)))
+                 && ((err_code != ERR_NO_INSTANCE) || empty_run_r)
+                 && (!empty_run_r || ((state == STATE_START) && (err_code == ERR_NONE) && !aborted)
+                   || ((state == STATE_DRAIN) && u_seq.final_r && (u_seq.end_slot_r == TM_OFF)
+                   && (err_code == ERR_NO_INSTANCE) && !aborted)
+                   || ((state == STATE_IDLE) && (err_code == ERR_NO_INSTANCE) && !aborted));
+
+  // An ABORT outside a test pass ends the run, except in the start cycles of
+  // an empty selection, which end it with error 6.
+  logic abort_ok;
+
+  assign abort_ok = !abort_stop_r || (state == STATE_IDLE)
+                 || ((state == STATE_DRAIN) && u_seq.final_r
+                 && (aborted || (err_code == ERR_NO_INSTANCE)))
+                 || ((state == STATE_START) && u_seq.no_instance);
+
+  // Issue order of a prediction pass element
+  logic predict_ok;
+
+  always_comb begin
+    predict_ok = (u_seq.u_elem.op.kind == OP_READ) && !u_seq.u_elem.gap_r
+              && (u_seq.u_elem.next_gap_r == '0)
+              && (u_seq.u_elem.elem_r.ops[u_seq.u_elem.first_op_r].kind == OP_READ)
+              && (u_seq.u_elem.op_idx_r <= u_seq.u_elem.last_op_r)
+              && (u_seq.u_elem.first_op_r <= u_seq.u_elem.last_op_r);
+    for (int j = 0; j < MAX_OPS; j++) begin
+      if (OP_IDX_W'(j) < u_seq.u_elem.last_op_r) begin
+        predict_ok = predict_ok
+                  && (u_seq.u_elem.elem_r.ops[u_seq.u_elem.next_op_r[j]].kind == OP_READ)
+                  && (u_seq.u_elem.next_op_r[j] <= u_seq.u_elem.last_op_r);
+      end
+    end
+    predict_ok = predict_ok || !u_seq.elem_active || (u_seq.u_elem.tmode_r != TM_PREDICT);
+  end
+
+  // The fetch stage is full through every group, so the decode register
+  // waits at most one cycle. A close under a held ABORT adds the second.
+  logic fetch_ok;
+
+  assign fetch_ok = (state != STATE_RUN)
+                 || (u_seq.u_fetch.f_valid_r && (wait_count_r <= 2'd1)
+                 && ((wait_count_r == 2'd0) || u_seq.u_fetch.dec_valid_r));
+
+  // Error drain and its counted cycles
+  logic error_ok;
+
+  assign error_ok = (!error_drain_r && (drain_count_r == '0))
+                 || ((err_code == error_code_r) && (error_code_r != ERR_NONE)
+                 && (((state == STATE_DRAIN) && u_seq.final_r && (u_seq.end_slot_r == TM_OFF)
+                 && (32'(drain_count_r) + 32'(u_seq.drain_left_r) <= DRAIN))
+                 || ((state == STATE_IDLE) && done_pulse && (32'(drain_count_r) <= DRAIN + 1))));
 
   // Activity seen by the bench
   assign o_events = {
@@ -491,7 +661,7 @@ module cmb_seq_fv
   assert property (@(posedge i_clk) !rst_n || !take || !test_running_r || test_clean);
 `else
   a_within_budget_f :
-  assert property (@(posedge i_clk) !rst_n || !busy || (STEP_W'(group_exec_r) <= budget_r));
+  assert property (@(posedge i_clk) !rst_n || !busy || (STEP_W'(group_exec_r) <= step_budget));
 
   a_budget_error_f :
   assert property (@(posedge i_clk)
@@ -525,12 +695,6 @@ module cmb_seq_fv
   a_no_instance_f :
   assert property (@(posedge i_clk) !rst_n || !done_pulse
     || ((err_code == ERR_NO_INSTANCE) == empty_run_r) && (!empty_run_r || !aborted));
-
-  a_budget_state_f :
-  assert property (@(posedge i_clk) !rst_n || (u_seq.state_r == 3'd0) || budget_ok);
-
-  a_flags_state_f :
-  assert property (@(posedge i_clk) !rst_n || flags_ok);
 
   a_steps_saturates_f :
   assert property (@(posedge i_clk) !rst_n || !steps_full_r || (steps == '1));
@@ -576,6 +740,46 @@ module cmb_seq_fv
   a_nothing_after_end_slot_f :
   assert property (@(posedge i_clk) !rst_n || !pass_ended_r || (slot.kind == OP_IDLE));
 
+  // Invariants of the induction
+  a_budget_state_f :
+  assert property (@(posedge i_clk) !rst_n || (state == STATE_IDLE) || budget_ok);
+
+  a_flags_state_f :
+  assert property (@(posedge i_clk) !rst_n || flags_ok);
+
+  a_run_state_f :
+  assert property (@(posedge i_clk) !rst_n || run_ok);
+
+  a_decode_state_f :
+  assert property (@(posedge i_clk) !rst_n || decode_ok);
+
+  a_engine_state_f :
+  assert property (@(posedge i_clk) !rst_n || engine_ok);
+
+  a_predict_state_f :
+  assert property (@(posedge i_clk) !rst_n || predict_ok);
+
+  a_fetch_state_f :
+  assert property (@(posedge i_clk) !rst_n || fetch_ok);
+
+  a_pass_state_f :
+  assert property (@(posedge i_clk) !rst_n || pass_ok);
+
+  a_end_slot_state_f :
+  assert property (@(posedge i_clk) !rst_n || end_slot_ok);
+
+  a_issued_state_f :
+  assert property (@(posedge i_clk) !rst_n || issued_ok);
+
+  a_abort_state_f :
+  assert property (@(posedge i_clk) !rst_n || abort_ok);
+
+  a_empty_state_f :
+  assert property (@(posedge i_clk) !rst_n || empty_ok);
+
+  a_error_state_f :
+  assert property (@(posedge i_clk) !rst_n || error_ok);
+
   // The test pass replays the prediction pass only if the store keeps its
   // words during a run. The proof of the any-word store assumes it, and the
   // replay proof checks it.
@@ -600,7 +804,7 @@ module cmb_seq_fv
 `else
   // PROPERTIES, SIMULATION FORM
   a_within_budget :
-  assert property (@(posedge i_clk) disable iff (!rst_n) busy |-> STEP_W'(group_exec_r) <= budget_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) busy |-> STEP_W'(group_exec_r) <= step_budget);
 
   a_budget_error :
   assert property (@(posedge i_clk) disable iff (!rst_n)
@@ -631,12 +835,6 @@ module cmb_seq_fv
 
   a_fetch_gap :
   assert property (@(posedge i_clk) disable iff (!rst_n) 32'(wait_count_r) <= FETCH_GAP);
-
-  a_budget_state :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (u_seq.state_r != 3'd0) |-> budget_ok);
-
-  a_flags_state :
-  assert property (@(posedge i_clk) disable iff (!rst_n) flags_ok);
 
   a_no_instance :
   assert property (@(posedge i_clk) disable iff (!rst_n)
@@ -690,6 +888,46 @@ module cmb_seq_fv
 
   a_test_pass_clean :
   assert property (@(posedge i_clk) disable iff (!rst_n) take && test_running_r |-> test_clean);
+
+  // Invariants of the induction
+  a_budget_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) (state != STATE_IDLE) |-> budget_ok);
+
+  a_flags_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) flags_ok);
+
+  a_run_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) run_ok);
+
+  a_decode_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) decode_ok);
+
+  a_engine_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) engine_ok);
+
+  a_predict_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) predict_ok);
+
+  a_fetch_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) fetch_ok);
+
+  a_pass_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) pass_ok);
+
+  a_end_slot_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) end_slot_ok);
+
+  a_issued_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) issued_ok);
+
+  a_abort_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) abort_ok);
+
+  a_empty_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) empty_ok);
+
+  a_error_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) error_ok);
 `endif
 
 endmodule
