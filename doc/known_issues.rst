@@ -89,12 +89,11 @@ Test results
 Formal
 ======
 
-* In both CI runs on the current sources made on a loaded machine (beside
-  layouts and syntheses, once on six cores), the prove task of the sequencer
-  proof (three PDR seeds) hit its 900 s time-out, and the run counts that as
-  a failure. Run beside fewer jobs it passed (prove 401 s, replay 73 s). A CI
-  run of the same RTL on an idle machine passed. A machine with two cores may not
-  finish the proof within the time-out (Verification, Formal proofs).
+* The replay task of the seq proof (BMC of depth 20) is the longest task of
+  the formal stage. On two cores of a loaded machine it took 88 to 150 s, and
+  189 to 469 s with two busy processes beside it, within the 900 s time-out.
+  Its time roughly doubles with each cycle of depth, so the bound cannot grow
+  much (Verification, Formal proofs).
 
 * The rule that no error arises in a test pass is proved only within 20
   cycles of reset (the replay task of the seq proof, in which a test pass

@@ -1051,16 +1051,18 @@ collector and fabric_tree wrappers, six in the chain wrapper and seven in the
 seq wrapper) was seen at least 8 times.
 
 Every proof is unbounded except the replay task of the seq proof, which is
-bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the
-invariants itself, and k-induction (``smtbmc``) where the wrapper states them
-as assertions of their own. A proof passes only when sby reports PASS. A
+bounded at 20 cycles. We use PDR (``abc pdr``) where it finds the invariants
+itself, and k-induction (``smtbmc``) where the wrapper states them as
+assertions of their own. A proof passes only when sby reports PASS. A
 counterexample, an induction that does not close, an error and the 900 s
 time-out all fail the target. With two jobs the whole target takes a few
 minutes on an idle machine. Beside a loaded test stage the bridge proof can
-take more than 240 s, and the time-out leaves room for that. PDR gives each
-property a share of wall time, and under load a single PDR run of the seq
-proof can stall on the budget property until the time-out, so that proof
-runs three seeds side by side.
+take more than 240 s, and the time-out leaves room for that. The seq proof
+uses k-induction, because PDR took about 13 minutes on one core for it and its
+anytime schedule over many properties follows wall time. With two jobs pinned
+to two cores of a loaded machine the twelve proofs took 230 s, and the seq
+proof was the longest at 109 s, most of it in the depth-20 BMC of its replay
+task.
 
 .. list-table::
    :header-rows: 1
@@ -1100,8 +1102,16 @@ runs three seeds side by side.
        * the check or close slot ends every test pass that issued a slot,
          no slot follows it in the group, and a test pass that saw an ABORT
          has no check slot
-     - PDR with three SAT seeds side by side, the first proof ends the
-       task, 75 to 100 s on a loaded machine
+       * the invariants of the induction, each a property of its own: the
+         run kind, pass and MODE agree with the ghost, a valid decode
+         register holds the decoded facts of its own word, no element or
+         pause outlives the run state, a prediction pass element steps
+         through compare reads only, the fetch stage stays full through a
+         group, and the end slot, test pass, ABORT, empty selection and
+         error drain follow the run state
+     - k-induction of depth 3 (``smtbmc yices``), 13 to 25 s on two
+       cores of a loaded machine, 30 to 84 s with two busy processes
+       beside it
    * - seq, replay task
      - the same wrapper with a store whose words 0 to 7 keep one free value
        each for the whole proof, because within the budgets no program
@@ -1110,7 +1120,9 @@ runs three seeds side by side.
      - * no error of any code is raised in a test pass, and every
          instruction it executes keeps program rules 7 to 9 (the prove task
          assumes this)
-     - BMC (``abc bmc3``) of depth 20 cycles from reset, about 20 s
+     - BMC (``abc bmc3``) of depth 20 cycles from reset, 88 to 150 s on
+       two cores of a loaded machine, 189 to 469 s with two busy processes
+       beside it
    * - fuse_walk
      - fuse load walk of the default build with the macro port, sense
        lengths 1 and 2, any array content (every word read is free, and an
