@@ -111,10 +111,12 @@ Mutants
   of the default build for M18 and instance 0 for M23. The clear that M18 and
   M23 change also seeds the lane signatures of transparent runs, so the
   partition of the word return holds both signatures of every lane and only
-  PDR decides it. On instance 6 (M18) and instances 2 and 6 (M23) PDR ran
-  from 5 to more than 18 minutes, or stalled in a CI run, so those instances
-  have no proof, which keeps the mutant stage decided. The other instances
-  differ in data-path parameters only and are not proved either.
+  PDR decides it. One PDR run on that partition takes from about a minute to
+  more than half an hour, so each proof gives a run 400 s and then tries two
+  other SAT seeds, and fails if none decides. Its run time therefore still
+  varies, from about 2 to about 20 minutes. Instance 6 (M18) and instances 2
+  and 6 (M23) have no proof. The other instances differ in data-path
+  parameters only and are not proved either.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
   kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,

@@ -57,7 +57,10 @@ group o_fail_* o_cnt
 group * \1
 
 # Induction closes the unchanged partitions in one yosys run each, and pdr
-# takes the ones it leaves undecided
+# takes the ones it leaves undecided. The run time of one PDR run on the
+# partition of the word return varies from about a minute to more than half an
+# hour, so a run that has not decided in 400 s gives way to one with another
+# SAT seed. A partition that none decides fails the proof.
 [strategy induction]
 use sat
 depth 5
@@ -65,3 +68,14 @@ depth 5
 [strategy pdr]
 use sby
 engine abc pdr
+timeout 400
+
+[strategy pdr_seed1]
+use sby
+engine abc pdr -S 1
+timeout 400
+
+[strategy pdr_seed2]
+use sby
+engine abc pdr -S 2
+timeout 400
