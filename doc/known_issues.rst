@@ -78,6 +78,15 @@ Test results
 * ``scripts/coverage.sh`` merges the counts of a suite that failed and still
   reports its line and branch figures.
 
+CI
+==
+
+* CI aims at half an hour on eight cores. The last run on an idle machine
+  took 2,995 s, 1,801 s of it in the mutant stage, where one eqy proof ran
+  into its limit. The test stage alone took 1,139 s and 137 CPU minutes
+  there, so a two-core machine needs more than an hour for the tests. The
+  current sources were run only on a loaded machine (README, CI).
+
 Formal
 ======
 

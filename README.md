@@ -146,26 +146,15 @@ changed line reaches.
 
 `.ci/run` runs lint, elab, `make test`, `make mutants`, `make formal` and `make coverage`, with
 formal beside the tests, and prints the wall time and CPU minutes of each stage and the peak disk
-use. On the sources with transparent runs, a run from a fresh clone with an empty HOME on the
-eight cores of this machine with nothing else running took 24 s for lint and elab (2.1 CPU
-minutes), 836 s for the tests (98.9 CPU minutes, 5,155 passed, 0 failed), 356 s for formal
-beside them (7.2 CPU minutes, 24 of 24) and 7 s for coverage. Its mutant stage passed 65 of 66
-rows: the equivalence proof of M23 on instance 2 stalled in PDR and was stopped after 716 s,
-so that proof and the one on instance 6 were dropped and the M23 proof kept on instance 0 (see
-the known issues). M18 and M23 then pass in 97 s and 43 s (`scripts/mutants.py run --only M18
-M23`). The whole run was not repeated after that change. An earlier whole run of the same
-tests, beside a layout on two cores for its first twelve minutes, took 1,231 seconds and 127.8
-CPU minutes (mutant stage 322 s), against 629 seconds and 73.7 CPU minutes before transparent
-runs. Most of the growth is in the tests: the new suites, the model of the no-transparent
-variant and the larger wrappers. Two cores were not measured on these sources.
+use. Every suite, bench, proof and stage is judged from its count line and its exit status, and
+each has a wall-clock limit (Verification, CI).
 
-On the current sources one run from a fresh clone with an empty HOME ran on six of the eight
-cores (`taskset -c 2-7`), beside four layouts for its first 40 minutes. Lint and elab passed
-(153 s), the tests gave 5,204 passed and 0 failed in 3,002 s (162.7 CPU minutes) and coverage
-ran. Beside the tests the chain and fuse walk proofs passed (334 s and 76 s), and the sequencer's
-PDR proof hit its 900 s time-out, as in the previous loaded run (see the known issues). The
-other proofs and the mutant stage had not finished when these figures were written. No run on an
-idle machine was made on these sources.
+On the current sources one run from a fresh clone with an empty HOME used the eight cores of this
+machine while other builds ran beside it (load average 11 to 21). Lint and elab passed 19 of 19
+(166 s), the tests gave 5,204 passed and 0 failed (3,160 s, 182.7 CPU minutes), formal passed
+24 of 24 beside them (1,471 s, the sequencer's prove task 49 s) and coverage passed 3 of 3. No
+run on an idle machine was made on these sources, so the half-hour aim of the requirements is not
+shown (see the known issues).
 
 ## Layout
 
@@ -240,7 +229,7 @@ names the target that measured each figure.
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
-| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the chain and fuse walk proofs passed in the last loaded CI run, and the sequencer's proof timed out there as in the run before, where it passed when run again (prove 401 s, replay 73 s); the others were not rerun to the end | `make formal` |
+| SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved and 12 of 12 benches passed on the current sources (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only) | `make formal` |
 | mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.9 % of line points (777 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | no error, every state reaches idle (states and time in Fail capture hold protocol, Results) | `make model` |
