@@ -239,12 +239,16 @@ def run_proofs(row, timeout, build_dir):
     proofs = proof_files(row)
     if not proofs:
         return None
+    # Two sby runs that share the named-pipe jobserver of eqy's make (make 4.4)
+    # can both wait on it for many minutes. With the pipe style the jobserver
+    # does not reach sby, which then runs its engines one after the other.
+    env = dict(os.environ, MAKEFLAGS="--jobserver-style=pipe")
     for proof in proofs:
         stem = os.path.splitext(os.path.basename(proof))[0]
         try:
             result = subprocess.run(
                 ["eqy", "-f", "-j", str(JOBS_PER_RUN), "-d", os.path.join(build_dir, "eqy", stem), proof],
-                capture_output=True, text=True, timeout=timeout)
+                capture_output=True, text=True, timeout=timeout, env=env)
         except subprocess.TimeoutExpired:
             return False
         if result.returncode != 0 or "DONE (PASS" not in result.stdout:

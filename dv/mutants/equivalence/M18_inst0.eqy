@@ -10,58 +10,62 @@ read_slang -D SYNTHESIS -F build/eqy/M18_inst0/gate/cmb_default.f --top cmb_wrap
 prep -top cmb_wrapper
 memory_map
 
-# The clear and compare flags travel side by side from the decode stage to the fail counter,
-# so that whole path is kept inside one partition. The fail FIFO reads the flag as i_push,
-# and that alias is left unmatched to avoid a cut between the flag and the counter.
-# The clear also seeds the transparent run signatures, whose check joins the fail
-# flag, so the signature path and the word return stay in the same partition.
+# Reset is a free input like every other. Gold registers start unknown and the
+# mutant's start at any value, and a gold bit is compared only once it is known.
+# The proof therefore covers every run from the first cycle with i_rst_n low,
+# with later resets at any time. A register without reset stays unknown in gold
+# until it loads.
+
+# Only registers and ports are matched. The mutant sets the clear in reset, and
+# the clear reaches the fail counter and the lane signatures after reset ends,
+# so its path is left unmatched. The compare, check and signature-step flags
+# beside it are unmatched too, because the extra clear is harmless only while
+# they still hold their reset values. The fail FIFO reads the flag through
+# i_push, which stays matched, so the FIFO is proved on its own.
 [match *]
+gold-match g_fifo.u_fifo.i_push
 gold-nomatch dec_clear_r
-gold-nomatch dec_kind_r
 gold-nomatch stim_clear_r
-gold-nomatch stim_cmp_r
-gold-nomatch u_cmp.i_clear
-gold-nomatch u_cmp.i_cmp
 gold-nomatch u_cmp.pipe_clear_r*
-gold-nomatch u_cmp.pipe_cmp_r*
 gold-nomatch u_cmp.c1_clear_r
 gold-nomatch u_cmp.c2_clear_r
-gold-nomatch u_cmp.diff_nxt
+gold-nomatch g_trans.u_trans.pipe_clear_r*
+gold-nomatch g_trans.u_trans.sig_clear_r
+gold-nomatch dec_kind_r
+gold-nomatch stim_cmp_r
+gold-nomatch u_cmp.pipe_cmp_r*
 gold-nomatch u_cmp.c1_diff_r
 gold-nomatch u_cmp.c2_flag_r
-gold-nomatch u_cmp.o_fail_flag
-gold-nomatch u_cmp.count_*
-gold-nomatch u_cmp.o_fail_count
-gold-nomatch fail_count
-gold-nomatch cnt_r
-gold-nomatch g_fifo.u_fifo.*i_push
 gold-nomatch dec_check_r
 gold-nomatch stim_check_r
-gold-nomatch stim_trans_*
-gold-nomatch check_fail
-gold-nomatch u_cmp.i_check_fail
-gold-nomatch g_trans.u_trans.i_clear
-gold-nomatch g_trans.u_trans.i_check
-gold-nomatch g_trans.u_trans.i_read
-gold-nomatch g_trans.u_trans.i_cmp
-gold-nomatch g_trans.u_trans.i_write
-gold-nomatch g_trans.u_trans.pipe_*
-gold-nomatch g_trans.u_trans.sig_*
-gold-nomatch g_trans.u_trans.o_*
-gold-nomatch sig_pred
-gold-nomatch sig_test
-gold-nomatch word_nxt
+gold-nomatch g_trans.u_trans.pipe_check_r*
+gold-nomatch g_trans.u_trans.sig_check_r
+gold-nomatch stim_trans_cmp_r
+gold-nomatch g_trans.u_trans.pipe_cmp_r*
+gold-nomatch g_trans.u_trans.sig_step_r
+gold-nomatch /(?!(i|o)_\w+$)(?!.*_r(\[\d+\])?$).*/
 
+# The counter, the signatures and the flag are bound into the partition of the
+# word return, so their loops stay inside it and each is compared every cycle.
 [collect *]
-group o_fail_* o_cnt
-group * \1
+bind o_fail_flag
+bind u_cmp.count_r
+bind g_trans.u_trans.sig_pred_r
+bind g_trans.u_trans.sig_test_r
 
-# Induction closes the unchanged partitions in one yosys run each, and pdr
-# takes the ones it leaves undecided
+# fewer sby runs
+group rcv_*
+group u_addr.*
+group dec_*
+group /o_(mem|cmp|fn|rec|hold|repair|test)_.*/
+join *
+
+# Every partition is decided by k-induction, with no PDR fallback. The longest
+# clear path (M23 at read latency 3) closes from depth 8, so depth 10 leaves two
+# cycles spare. The sat strategy is not used, because it starts every register
+# undefined and also requires the mutant's registers to start defined. Its base
+# case then has no model, and it passes partitions whose reset values differ.
 [strategy induction]
-use sat
-depth 5
-
-[strategy pdr]
 use sby
-engine abc pdr
+engine smtbmc yices
+depth 10
