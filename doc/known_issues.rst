@@ -116,14 +116,15 @@ Mutants
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
 
-* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0 and 2
-  of the default build for M18 and instance 0 for M23. The clear that M18 and
-  M23 change also seeds the lane signatures of transparent runs, so the
-  partition of the word return holds both signatures of every lane and only
-  PDR decides it. On instance 6 (M18) and instances 2 and 6 (M23) PDR ran
-  from 5 to more than 18 minutes, or stalled in a CI run, so those instances
-  have no proof, which keeps the mutant stage decided. The other instances
-  differ in data-path parameters only and are not proved either.
+* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2
+  and 6 of the default build (read latencies 1, 3 and 2). The other instances
+  differ from these in data-path parameters only and are not proved.
+* The eqy proofs of M03, M11 and M39 try the ``sat`` strategy on every
+  partition first. In the eqy version we use, that strategy starts every
+  register undefined and also requires the gate's registers to start defined,
+  so its base case has no model and it passes a register whose reset value
+  differs. Those three proofs are not trusted until their partitions are
+  closed by sby instead.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
   kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,

@@ -1036,6 +1036,74 @@ Notes on the rows:
   ``cmb_wrap_trans``. M78, M79, M81 and M82 are killed in unit-prim, by the
   trees' own latency assertions ahead of the bench's delay-line checks.
 
+Equivalence proofs
+------------------
+
+A row with proof files in ``dv/mutants/equivalence`` is proved equivalent
+with eqy instead of being run. ``scripts/mutants.py run`` runs ``eqy -j 2`` on
+each file with a 1,800 s limit, and the row passes only when every file ends
+in PASS. A proof that does not decide counts as not run. In eqy the gold
+registers start unknown and the mutant's start at any value, and a gold bit
+is compared only once it is known. Reset is a free input, so a proof covers
+every run from the first cycle with reset asserted, with later resets at any
+time.
+
+M18 and M23 set the clear flag of the wrapper's stimulus and decode stages
+out of reset. The extra clear leaves when reset ends, runs through the compare
+pipe to the fail counter and through the transparent read pipe to the lane
+signatures, and finds both still at their reset values. The proofs match only
+registers and ports, and the clear path is left unmatched together with the
+compare, check and signature-step flags beside it. The fail counter, the
+signatures and the fail flag are bound into the partition of the word return,
+so each of them is compared in every cycle. Every partition then closes by
+k-induction in sby at depth 10, and none is left to PDR. The longest clear
+path (M23 at read latency 3) needs depth 8.
+
+Both mutants are proved on instances 0, 2 and 6 of the default build. The
+table gives the wall times with two jobs, while other work loaded the eight
+cores (load average 5 to 16).
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - partitions
+     - three runs (s)
+     - beside two other proofs (s)
+   * - ``M18_inst0``
+     - 69
+     - 142, 84, 85
+     - not run
+   * - ``M18_inst2``
+     - 85
+     - 104, 83, 66
+     - not run
+   * - ``M18_inst6``
+     - 77
+     - 1,190, 113, 110
+     - 205
+   * - ``M23_inst0``
+     - 69
+     - 152, 98, 97
+     - not run
+   * - ``M23_inst2``
+     - 85
+     - 105, 92, 93
+     - 181
+   * - ``M23_inst6``
+     - 77
+     - 92, 107, 105
+     - 205
+
+In the 1,190 s run two sby runs side by side sat idle for 18 minutes, one of
+them after its proof had ended, waiting on the named-pipe jobserver of eqy's
+make. ``scripts/mutants.py`` therefore runs eqy with
+``MAKEFLAGS=--jobserver-style=pipe``. The jobserver then does not reach sby,
+which runs its engines one after the other. The runs beside two other proofs
+were made that way, ``M18_inst6`` alone took 101 s, and
+``scripts/mutants.py run --only M18 M23 --jobs 1`` passed both rows in 283 s
+(M18) and 290 s (M23).
+
 Formal proofs
 =============
 

@@ -150,10 +150,10 @@ use. On the sources with transparent runs, a run from a fresh clone with an empt
 eight cores of this machine with nothing else running took 24 s for lint and elab (2.1 CPU
 minutes), 836 s for the tests (98.9 CPU minutes, 5,155 passed, 0 failed), 356 s for formal
 beside them (7.2 CPU minutes, 24 of 24) and 7 s for coverage. Its mutant stage passed 65 of 66
-rows: the equivalence proof of M23 on instance 2 stalled in PDR and was stopped after 716 s,
-so that proof and the one on instance 6 were dropped and the M23 proof kept on instance 0 (see
-the known issues). M18 and M23 then pass in 97 s and 43 s (`scripts/mutants.py run --only M18
-M23`). The whole run was not repeated after that change. An earlier whole run of the same
+rows: the equivalence proof of M23 on instance 2 stalled in PDR and was stopped after 716 s.
+The proofs of M18 and M23 now close by k-induction on instances 0, 2 and 6, and the two rows
+pass in 283 s and 290 s on two cores (`scripts/mutants.py run --only M18 M23 --jobs 1`). The
+whole run was not repeated since. An earlier whole run of the same
 tests, beside a layout on two cores for its first twelve minutes, took 1,231 seconds and 127.8
 CPU minutes (mutant stage 322 s), against 629 seconds and 73.7 CPU minutes before transparent
 runs. Most of the growth is in the tests: the new suites, the model of the no-transparent
