@@ -116,16 +116,9 @@ Mutants
   killed only by the assertion ``a_write_after_its_read`` in the first cycle
   after reset, not by a data check.
 
-* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0 and 2
-  of the default build for M18 and instance 0 for M23. The clear that M18 and
-  M23 change also seeds the lane signatures of transparent runs, so the
-  partition of the word return holds both signatures of every lane and only
-  PDR decides it. One PDR run on that partition takes from about a minute to
-  more than half an hour, so each proof gives a run 400 s and then tries two
-  other SAT seeds, and fails if none decides. Its run time therefore still
-  varies, from about 2 to about 20 minutes. Instance 6 (M18) and instances 2
-  and 6 (M23) have no proof. The other instances differ in data-path
-  parameters only and are not proved either.
+* The eqy proofs of the wrapper mutants M18 and M23 cover instances 0, 2
+  and 6 of the default build (read latencies 1, 3 and 2). The other instances
+  differ from these in data-path parameters only and are not proved.
 * Mutants M49 and M58 change no output of the repair chain. Only assertions
   kill them. M49 sets ``closing_r`` out of reset, which
   ``a_fuse_step_bounded`` counts against the short rotation of the pnr build,

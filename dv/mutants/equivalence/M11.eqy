@@ -17,10 +17,12 @@ gold-nomatch req_write
 [collect *]
 group o_req*
 
-# Induction closes the unchanged partitions in one yosys run each, and pdr
-# takes the ones it leaves undecided
+# k-induction in sby closes the unchanged partitions and pdr takes the ones it
+# leaves undecided. The sat strategy is not used, because its base case has no
+# model when gate registers must start defined, so it passes any partition.
 [strategy induction]
-use sat
+use sby
+engine smtbmc yices
 depth 5
 
 [strategy pdr]

@@ -27,13 +27,13 @@ gold-nomatch void_left
 group /(.*_nxt|o_req_pgm|o_req_valid|o_done|reading)/
 group * \1
 
-# Induction closes the unchanged partitions in one yosys run each, and pdr
-# takes the ones it leaves undecided. A SAT call that runs past two seconds
-# leaves its partition to pdr, which cuts this proof by about a third.
+# k-induction in sby closes the unchanged partitions and pdr takes the ones it
+# leaves undecided. The sat strategy is not used, because its base case has no
+# model when gate registers must start defined, so it passes any partition.
 [strategy induction]
-use sat
+use sby
+engine smtbmc yices
 depth 5
-timeout 2
 
 [strategy pdr]
 use sby
