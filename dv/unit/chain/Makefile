@@ -5,11 +5,12 @@ VERILATOR ?= verilator
 JOBS      ?= 1
 # Testbench style (initialized variables, blocking counters) is waived here;
 # the RTL is linted on its own with full -Wall.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -O0. One
+# file needs no precompiled headers, and every run here takes seconds, so the
+# optimizer would cost more build time than it saves.
 VFLAGS    := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT \
              -Wno-BLKSEQ -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL \
-             -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+             -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_GLOBAL=-Og"
 PRIM      := $(ROOT)/rtl/prim/cmb_keep_reg.sv
 REPAIR    := $(ROOT)/rtl/repair
 CHAIN_SRC := $(REPAIR)/cmb_repair_seg.sv $(REPAIR)/cmb_chain_tree.sv $(REPAIR)/cmb_chain_ctrl.sv
@@ -21,7 +22,6 @@ $(BUILD_DIR)/$(1)_$(2)/V$(1): $(1).sv $(3) $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $
 	$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/$(1)_$(2) \
 	  $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(2)/cmb_cfg_pkg.sv $(PRIM) $(3) $(1).sv \
 	  > $(BUILD_DIR)/$(1)_$(2).verilate.log 2>&1 || (cat $(BUILD_DIR)/$(1)_$(2).verilate.log; echo "BUILD FAILED"; exit 1)
-	@rm -f $(BUILD_DIR)/$(1)_$(2)/*.gch
 
 $(BUILD_DIR)/$(1)_$(2).log: $(BUILD_DIR)/$(1)_$(2)/V$(1)
 	@$$< +verilator+quiet > $$@ 2>&1 || true

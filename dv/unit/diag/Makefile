@@ -10,10 +10,13 @@ BUILDS    ?= default lean max
 # fields) is waived here; the RTL is linted on its own with full -Wall.
 # Loops over the instances stay loops, which builds the 32-instance bench in
 # about a minute instead of ten.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -O0. One
+# file needs no precompiled headers, and every run here takes seconds, so the
+# optimizer would cost more build time than it saves.
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-PROCASSINIT -Wno-BLKSEQ \
           -Wno-IMPLICITSTATIC -Wno-UNUSEDSIGNAL -Wno-INITIALDLY --unroll-count 4 \
           --top-module cmb_collector_tb \
-          -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+          -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_GLOBAL=-Og"
 RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl/prim/cmb_fifo.sv \
       $(ROOT)/rtl/diag/cmb_fail_log.sv $(ROOT)/rtl/diag/cmb_collector.sv
 
@@ -29,7 +32,6 @@ $(BUILD_DIR)/%/Vcmb_collector_tb: cmb_collector_tb.sv $(ROOT)/rtl/diag/cmb_colle
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -GSEED=$(SEED) -Mdir $(@D) $(call RTL,$*) cmb_collector_tb.sv \
 	  > $(@D)/verilate.log 2>&1 || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_collector_tb

@@ -14,13 +14,14 @@ MODEL_SRC := $(ROOT)/dv/model/cmb_mem_model.cpp $(ROOT)/dv/model/cmb_fuse_image.
 MODEL_HDR := $(ROOT)/dv/model/cmb_mem_model.h $(ROOT)/dv/model/cmb_fuse_image.h
 TB_DIR    := $(abspath .)
 
-# The bench wrapper leaves some package constants unused (UNUSEDPARAM). The
-# model is compiled at -Og like the other unit benches.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# The bench wrapper leaves some package constants unused (UNUSEDPARAM).
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0), which needs
+# no precompiled headers. It and the test program are compiled at -O0, because
+# every run here takes seconds and the optimizer would cost more build time
+# than it saves.
 VFLAGS = --cc --exe --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique \
          --x-initial unique -j $(JOBS) --top-module cmb_fuse_tb --prefix Vcmb_fuse_tb \
-         -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+         -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_GLOBAL=-Og"
 CFLAGS = -std=c++17 -I$(ROOT)/dv/model -I$(ROOT)/include
 
 .PHONY: test build clean
@@ -40,7 +41,6 @@ $(BUILD_DIR)/%/Vcmb_fuse_tb: cmb_fuse_tb.sv cmb_fuse_test.cpp $(MODEL_SRC) $(MOD
 	@$(VERILATOR) $(VFLAGS) -Mdir $(@D) -CFLAGS "$(CFLAGS)" $(call rtl,$*) cmb_fuse_tb.sv \
 	  $(TB_DIR)/cmb_fuse_test.cpp $(MODEL_SRC) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fuse_%.log: $(BUILD_DIR)/%/Vcmb_fuse_tb

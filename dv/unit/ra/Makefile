@@ -16,13 +16,14 @@ TB_DIR    := $(abspath .)
 
 # Warnings do not stop the build, because the lanes cover spare configurations
 # that no shipped build has. They are counted as one failing case instead.
-# The model is compiled at -Og, which builds in two thirds of the -O1 time and
-# runs about a tenth slower.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0), which needs
+# no precompiled headers. It, the model and the model test are compiled at -Og,
+# which builds in two thirds of the -O1 time and runs about a tenth slower. At
+# -O0 the 2,000 maps run three and a half times longer, which is more than the
+# build saves.
 VFLAGS = --cc --exe --build -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
          -j $(JOBS) --top-module cmb_ra_tb --prefix Vcmb_ra_tb \
-         -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+         -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-Og OPT_GLOBAL=-Og"
 CFLAGS = -std=c++17 -I$(ROOT)/dv/model
 
 .PHONY: test build clean
@@ -38,7 +39,7 @@ build: $(BUILD_DIR)/model/cmb_ra_model_test $(BUILD_DIR)/obj/Vcmb_ra_tb
 
 $(BUILD_DIR)/model/cmb_ra_model_test: cmb_ra_model_test.cpp $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(@D)
-	$(CXX) -O2 $(CFLAGS) -Wall -Wextra $(MODEL_SRC) cmb_ra_model_test.cpp -o $@ > $(@D)/build.log 2>&1 \
+	$(CXX) -Og $(CFLAGS) -Wall -Wextra $(MODEL_SRC) cmb_ra_model_test.cpp -o $@ > $(@D)/build.log 2>&1 \
 	  || (cat $(@D)/build.log; echo "BUILD FAILED"; exit 1)
 
 $(BUILD_DIR)/obj/Vcmb_ra_tb: cmb_ra_tb.sv cmb_ra_test.cpp $(RTL) $(MODEL_SRC) $(MODEL_HDR)
@@ -46,7 +47,6 @@ $(BUILD_DIR)/obj/Vcmb_ra_tb: cmb_ra_tb.sv cmb_ra_test.cpp $(RTL) $(MODEL_SRC) $(
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -CFLAGS "$(CFLAGS)" $(RTL) cmb_ra_tb.sv \
 	  $(TB_DIR)/cmb_ra_test.cpp $(MODEL_SRC) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/model.log: $(BUILD_DIR)/model/cmb_ra_model_test

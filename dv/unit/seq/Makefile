@@ -10,13 +10,11 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/$(1)/cmb_cfg_pkg.sv $(ROOT)/rtl
       $(addprefix $(ROOT)/rtl/core/,cmb_alg_rom.sv cmb_seq_fetch.sv cmb_seq_loop.sv cmb_seq_elem.sv \
         cmb_sequencer.sv)
 
-# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
-# against the default -Os at the same run time. JOBS sets the C++ jobs when no
-# parent make shares its jobserver.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -O0. One
+# file needs no precompiled headers, and every run here takes seconds, so the
+# optimizer would cost more build time than it saves.
 VFLAGS = --binary --timing --assert -Wall -Wno-UNUSEDPARAM --top-module cmb_seq_tb -O2 \
-         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+         -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-O0 OPT_GLOBAL=-Og"
 
 .PHONY: test build clean
 .SECONDARY:
@@ -31,7 +29,6 @@ $(BUILD_DIR)/%/Vcmb_seq_tb: cmb_seq_tb.sv $(call RTL,%)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(call RTL,$*) cmb_seq_tb.sv > $(@D)/verilate.log 2>&1 \
 	  || (cat $(@D)/verilate.log; echo "BUILD FAILED"; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_seq_tb

@@ -15,14 +15,14 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
 
 # The procedural bench needs blocking assignments in clocked blocks, and its
 # scan tasks return whole registers of which a test reads only some bits.
-# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
-# against the default -Os at the same run time. JOBS sets the C++ jobs when no
-# parent make shares its jobserver.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -Og. One
+# file needs no precompiled headers. At -O0 the build is a third shorter, but
+# the two runs take four times as long, which costs as much as it saves.
+# Verilator's gate optimization (-fno-gate) is left out, because on this bench
+# it takes about a minute of the build and changes only a few wires of the model.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
          --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
-         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+         -fno-gate -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-Og OPT_GLOBAL=-Og"
 
 .PHONY: test build clean
 
@@ -36,7 +36,6 @@ $(BUILD_DIR)/obj/Vtb_tap: tb_tap.sv $(RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) $(RTL) tb_tap.sv > $(@D)/verilate.log 2>&1 \
 	  || (cat $(@D)/verilate.log; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/fixed_phase.log: $(BUILD_DIR)/obj/Vtb_tap

@@ -17,14 +17,13 @@ TB  = cmb_wrap_tb_mem.sv cmb_wrap_tb.sv
 # The bench assigns with blocking statements in its clocked checker and slices
 # wider random words (BLKSEQ, UNUSEDSIGNAL), and one wrapper leaves most package
 # constants unused (UNUSEDPARAM). The RTL itself is linted without these waivers.
-# Verilator's C++ is compiled at -Og, which cuts the build by a third to a half
-# against the default -Os at the same run time. JOBS sets the C++ jobs when no
-# parent make shares its jobserver.
-# The precompiled headers are deleted after the link, because they fill nearly
-# all of the build folder and are read only while compiling.
+# Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -Og. One
+# file needs no precompiled headers, which took a third of each build. -O0
+# builds faster but runs the long benches four times slower, and -O1 or -O2
+# cost more build than they save in the 64K-word run.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
          --top-module cmb_wrap_tb -O2 --x-initial unique --x-assign unique \
-         -j $(JOBS) -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
+         -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-Og OPT_GLOBAL=-Og"
 
 RUNS = $(foreach i,$(DEFAULT_IDX),default_$(i)) $(foreach i,$(MAX_IDX),max_$(i)) \
        $(foreach i,$(LEAN_IDX),lean_$(i))
@@ -44,7 +43,6 @@ $(BUILD_DIR)/%/Vcmb_wrap_tb: $(TB) $(wildcard $(ROOT)/rtl/wrap/*.sv) $(ROOT)/rtl
 	$(VERILATOR) $(VFLAGS) -GINST_IDX=$(lastword $(subst _, ,$*)) -GSEED=$(SEED) \
 	  -Mdir $(@D) $(call RTL,$(firstword $(subst _, ,$*))) $(TB) > $(@D)/verilate.log 2>&1 \
 	  || (cat $(@D)/verilate.log; exit 1)
-	@rm -f $(@D)/*.gch
 
 # A run whose binary stops early has no summary line and counts as one failure.
 $(BUILD_DIR)/%.log: $(BUILD_DIR)/%/Vcmb_wrap_tb
