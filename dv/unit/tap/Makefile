@@ -18,8 +18,9 @@ RTL = $(ROOT)/rtl/pkg/cmb_pkg.sv $(ROOT)/rtl/cfg/default/cmb_cfg_pkg.sv \
 # Verilator's C++ is compiled as one file (VM_PARALLEL_BUILDS=0) at -Og. One
 # file needs no precompiled headers. At -O0 the build is a third shorter, but
 # the two runs take four times as long, which costs as much as it saves.
-# Verilator's gate optimization (-fno-gate) is left out, because on this bench
-# it takes about a minute of the build and changes only a few wires of the model.
+# Verilator's gate optimization is left out (-fno-gate), because on this bench
+# it takes three quarters of Verilator's own time and changes only a few wires
+# of the model.
 VFLAGS = --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --timescale 1ps/1ps \
          --no-sched-zero-delay --top-module tb_tap -O2 --x-initial unique --x-assign unique \
          -fno-gate -j $(JOBS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 OPT_FAST=-Og OPT_GLOBAL=-Og"
