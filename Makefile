@@ -125,12 +125,18 @@ VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 VERILATOR_ROOT := $(VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
 TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign/*.h)
-# The model's make joins the caller's job pool (no -j of its own), and smaller
-# output files compile in parallel and keep a mutant's recompile small. Loops
-# of up to 256 passes are unrolled, among them the 144-bit byte mask of every
-# wrapper, which makes the 32-instance campaign model run a sixth faster.
+# The model's make joins the caller's job pool (no -j of its own). Every model
+# file reads the model's precompiled header (about 90 MB for the max model),
+# which takes about half a second per file, so the files are large. Functions
+# are still split at 4,000 statements, which keeps the simulation code as it
+# was with small files. The header differs on every build, so the compiler
+# cache never reuses a model file, and a mutant copy compiles its whole model
+# whatever the file size. Loops of up to 256 passes are unrolled, among them
+# the 144-bit byte mask of every wrapper, which makes the 32-instance campaign
+# model run a sixth faster.
 TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
-	--no-timing --output-split 4000 --unroll-count 256 --top-module cmb_tb_top --prefix Vcmb_tb_top -Idv/tb
+	--no-timing --output-split 60000 --output-split-cfuncs 4000 --unroll-count 256 --top-module cmb_tb_top \
+	--prefix Vcmb_tb_top -Idv/tb
 TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
 	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
 TB_LINK  := -pthread -latomic
@@ -157,15 +163,21 @@ tb_model_name = $(subst $(space),_,$(subst =,_,$(subst -,_,$(subst .,_,$(subst /
   $(basename $(notdir $(1)))$(2))))))))
 
 # The default and campaign models carry the long runs and compile at -O2. The
-# others compile at -Og, which builds the max model in a seventh of the time for
-# a fifth more run time. The run-once code (Verilator's slow files) compiles at
-# -O0 in every model, which builds the campaign model a ninth faster and the
-# layout top, with its coverage points, in half the time. The levels are set
+# max model compiles at -O1, which runs its suites a quarter faster than -Og
+# (test-max-big 144 instead of 201 CPU-s, run side by side). The others compile
+# at -Og. The run-once code (Verilator's slow files) compiles at -O0 in every
+# model, which builds the campaign model a ninth faster and the layout top, with
+# its coverage points, in half the time. The Verilator library compiles at -O2
+# in every model, because every evaluation calls its assertion controls, and the
+# compiler cache then shares it between models. Built with make -j2 and the
+# compiler cache off, the max model takes 209 CPU-s (235 with -Og and files of
+# 4,000 statements) and the default model 145 CPU-s (175). The levels are set
 # through OPT_* only, because -CFLAGS comes later on the command line and would
 # override OPT_SLOW.
 O2_MODELS := cmb_default cmb_campaign
-model_cflags = $(if $(filter $(1),$(O2_MODELS)),-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2",\
-  -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
+O1_MODELS := cmb_max
+model_opt    = $(if $(filter $(1),$(O2_MODELS)),-O2,$(if $(filter $(1),$(O1_MODELS)),-O1,-Og))
+model_cflags = -MAKEFLAGS "OPT_FAST=$(call model_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # Testbench top of a model, where it is not dv/tb/cmb_tb_top.sv
 tb_top = $(or $(TB_TOP_$(1)),dv/tb/cmb_tb_top.sv)
