@@ -31,9 +31,9 @@ VARIANTS    := no-repair no-diag no-rom no-apb no-transparent
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag test-model test-top test-top-model test-lean \
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-trans-campaign-model test-trans-campaign \
-	test-trans-abort test-trans-reset test-diag-model test-diag test-diag-garbage test-diag-replay-a \
-	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
-	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
+	test-trans-abort test-trans-abort-groups test-trans-reset test-diag-model test-diag test-diag-garbage test-diag-replay-a \
+	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-load-word test-fuse-program \
+	test-fuse-cut test-fuse-cut-sweep test-repair-ra test-repair-ra-b test-repair-builtin test-repair-chain test-repair-retest \
 	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-harden test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
 	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS)) \
@@ -101,8 +101,8 @@ TEST_DIR := $(abspath $(BUILD_DIR))/test
 # starts each suite as soon as its binary is ready. A suite whose binary fails
 # to build leaves no output, which the summary counts as a failure. The longest
 # runs and their models start first, so that none of them ends the stage alone.
-LONG_SUITES := test-campaign test-trans-campaign test-fuse-load test-max-big test-fuse-cut test-chain-serial-max \
-	test-top-model unit-wrap
+LONG_SUITES := test-campaign test-trans-campaign test-fuse-load-word test-max-big test-fuse-load test-fuse-cut-sweep \
+	test-chain-serial-max test-diag-max test-top-model unit-wrap
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -rf $(TEST_DIR)/*.out $(TEST_DIR)/coverage
@@ -328,14 +328,27 @@ $(eval $(call tb_rule,fuse_top,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/
 test-fuse-image:
 	$(call run_suite,test-fuse-image,fuse_image,)
 
+# The longest cases of the load and cut groups run as suites of their own,
+# beside the rest of their group. Every case builds its own harness from a
+# fixed seed, so a case runs the same alone. program_cut_recoverable checks
+# the results of both cut sweeps, so it runs after them in their suite. A minus
+# name takes a case out.
 test-fuse-load:
-	$(call run_suite,test-fuse-load,fuse_top,load)
+	$(call run_suite,test-fuse-load,fuse_top,load -multi_flips_word)
+
+test-fuse-load-word:
+	$(call run_suite,test-fuse-load-word,fuse_top,multi_flips_word)
 
 test-fuse-program:
 	$(call run_suite,test-fuse-program,fuse_top,program)
 
+FUSE_CUT_SWEEP := program_cut_power program_cut_core_reset program_cut_recoverable
+
 test-fuse-cut:
-	$(call run_suite,test-fuse-cut,fuse_top,cut)
+	$(call run_suite,test-fuse-cut,fuse_top,cut $(addprefix -,$(FUSE_CUT_SWEEP)))
+
+test-fuse-cut-sweep:
+	$(call run_suite,test-fuse-cut-sweep,fuse_top,$(FUSE_CUT_SWEEP))
 
 # Fail capture: one harness binary per build serves the directed cases and the
 # replay maps. Suites that share a binary name it as a prerequisite, so that a
@@ -380,8 +393,12 @@ test-diag-lean:
 # against the reference model and the analysis model. The suites share one binary.
 $(eval $(call tb_rule,repair_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_repair_test.cpp))
 
+# The two map sets of the analysis run as suites of their own
 test-repair-ra:
-	$(call run_suite,test-repair-ra,repair_default,ra)
+	$(call run_suite,test-repair-ra,repair_default,ra -ra_maps_b)
+
+test-repair-ra-b:
+	$(call run_suite,test-repair-ra-b,repair_default,ra_maps_b)
 
 test-repair-builtin:
 	$(call run_suite,test-repair-builtin,repair_default,builtin)
@@ -464,8 +481,12 @@ test-fuse-timing:
 $(eval $(call tb_rule,trans_abort,rtl/cmb_default.f,dv/tests/campaign/cmb_transparent.cpp \
   dv/tests/top/cmb_trans_abort_test.cpp))
 
+# The sweeps over two groups run beside the rest of the ABORT cases
 test-trans-abort:
-	$(call run_suite,test-trans-abort,trans_abort,abort)
+	$(call run_suite,test-trans-abort,trans_abort,abort -abort_two_groups_apb -abort_two_groups_tap)
+
+test-trans-abort-groups:
+	$(call run_suite,test-trans-abort-groups,trans_abort,abort_two_groups_apb abort_two_groups_tap)
 
 test-trans-reset:
 	$(call run_suite,test-trans-reset,trans_abort,reset)
@@ -544,15 +565,16 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-max:build_max test-max-big:build_max test-max-all:build_max test-model:test_model \
 	test-campaign-model:campaign_model test-campaign:campaign_rtl test-trans-campaign-model:campaign_trans_model \
 	test-trans-campaign:campaign_trans_rtl test-fuse-image:fuse_image \
-	test-fuse-load:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
+	test-fuse-load:fuse_top test-fuse-load-word:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
+	test-fuse-cut-sweep:fuse_top \
 	test-diag-model:test_fail_log test-diag:diag_default test-diag-garbage:diag_default \
 	test-diag-replay-a:diag_default test-diag-replay-b:diag_default test-diag-max:diag_max \
-	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
+	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-ra-b:repair_default test-repair-builtin:repair_default \
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
 	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-audit-ops:audit_ops test-meet:meet_default test-pc-width:pc_width \
 	test-fuse-timing:fuse_timing test-access:access test-harden:harden test-pnr:pnr_top \
-	test-trans-abort:trans_abort test-trans-reset:trans_abort test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
+	test-trans-abort:trans_abort test-trans-abort-groups:trans_abort test-trans-reset:trans_abort test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \
 	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant)) \
@@ -603,8 +625,9 @@ mutant-fuse:
 ifneq ($(strip $(CASES)),)
 	$(call run_suite,mutant-fuse,fuse_top,$(CASES))
 else
-	@$(MAKE) --no-print-directory test-fuse-load test-fuse-program
-	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-program.out | grep -E "^[0-9]+ passed"
+	@$(MAKE) --no-print-directory test-fuse-load test-fuse-load-word test-fuse-program
+	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-load-word.out $(TEST_DIR)/test-fuse-program.out \
+	  | grep -E "^[0-9]+ passed"
 endif
 
 clean:

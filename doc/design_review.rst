@@ -111,7 +111,7 @@ in parentheses.
      - The commit word is programmed last. A segment without it is skipped
        by its length and flagged. A word may be pulsed again while it has no
        bit outside its target.
-     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``,
+     - test-fuse-cut-sweep (``program_cut_power``, ``program_cut_core_reset``,
        ``program_cut_recoverable``), test-fuse-program
        (``program_weak_stray``)
    * - DR-10
@@ -131,7 +131,7 @@ in parentheses.
      - The first group is formed while idle. Done does not wait for the
        search, and verdicts have their own valid bit.
      - test-top (``targets``), unit-seq (``march_cm_4096_cycles``),
-       test-repair-ra (``ra_maps_a``, ``ra_maps_b``, which check
+       test-repair-ra and test-repair-ra-b (``ra_maps_a``, ``ra_maps_b``, which check
        ``RA_STATUS.valid`` after done and an unchanged ``RUN_CYCLES``)
    * - SR-1
      - A core reset during the power-on fuse load. Only the release of
@@ -166,7 +166,7 @@ in parentheses.
      - Skipped segments are exempt from decode and CRC checks. RECOVER burns
        a partial header to all ones, which the loader skips as one void word.
        An all-one array is still corrupt.
-     - test-fuse-cut (``program_cut_power``, ``program_cut_core_reset``,
+     - test-fuse-cut-sweep (``program_cut_power``, ``program_cut_core_reset``,
        each with RECOVER and a later PROGRAM)
    * - SR-4
      - A segment of length 7 at words 7 to 13 gets the four flips of length
@@ -239,7 +239,7 @@ same way and fixed in the specification and the RTL.
      - high
      - RECOVER also completes a partial commit word whose segment passes
        every other check and which only blank words follow.
-     - test-fuse-cut (``program_cut_power``, cut after every pulse)
+     - test-fuse-cut-sweep (``program_cut_power``, cut after every pulse)
    * - BR-3
      - A ROM run leaves the first group's member bits on the fabric, so SRAM
        wrappers act on the ROM read slots while their ports are functional.

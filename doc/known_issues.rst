@@ -58,15 +58,16 @@ Test results
   test-campaign-model.
 * Retention faults are not in the campaign, because the built-in set has no
   pause. The model tests cover them with programs that pause.
-* test-trans-abort knows the cycle in which a TAP ABORT is accepted only to a
-  window of about nine cycles, calibrated from a TAP START, so the TAP cases
-  check the point where issue stops within that window and measure the
-  held-ABORT bound from its earliest cycle. The APB cases are exact.
-* The ABORT sweeps of test-trans-abort run on memories without faults except
-  the sweep across the end of a test pass, and the core resets of
-  test-trans-reset fall in mid-element. The start and end of the
-  content-lost mark are not swept cycle by cycle at the top (unit-wrap
-  checks them against its own reference).
+* test-trans-abort and test-trans-abort-groups know the cycle in which a TAP
+  ABORT is accepted only to a window of about nine cycles, calibrated from a
+  TAP START, so the TAP cases check the point where issue stops within that
+  window and measure the held-ABORT bound from its earliest cycle. The APB
+  cases are exact.
+* The ABORT sweeps of test-trans-abort and test-trans-abort-groups run on
+  memories without faults except the sweep across the end of a test pass,
+  and the core resets of test-trans-reset fall in mid-element. The start and
+  end of the content-lost mark are not swept cycle by cycle at the top
+  (unit-wrap checks them against its own reference).
 * The reference model counts slots, not cycles. Idle slots between elements
   and the pipeline latency are not modelled, so an ABORT timed in cycles is
   mapped to a slot with a margin, and the cycle budget is checked against the

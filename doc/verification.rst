@@ -252,7 +252,7 @@ Suites
        signatures of every lane, ``STEPS``, the cycle budget and the memory
        contents at the end with an access-by-access prediction.
      - campaign configuration
-   * - test-trans-abort
+   * - test-trans-abort, test-trans-abort-groups
      - ABORT from APB and from the TAP at every element boundary, between the
        passes, between groups and at seeded random cycles of transparent
        March C- on instances 3 and 6 in one group and in two groups. Each
@@ -262,7 +262,8 @@ Suites
        An APB ABORT swept cycle by cycle across the end of a test pass, with
        a stuck-at cell, must close the pass without a compare before its END
        and with one after it. TR-3 holds an ABORT over the pause of a loaded
-       loop.
+       loop. The sweeps over two groups run in
+       test-trans-abort-groups.
      - default
    * - test-trans-reset
      - core resets in the test pass (including its retention pause), in the
@@ -436,9 +437,10 @@ Cover points
 
 ``make coverage`` merges the counts of the default model from test-top,
 test-top-model, test-diag, test-diag-garbage, test-repair-chain,
-test-repair-retest, test-repair-reset, test-fuse-load, test-fuse-program,
-test-fuse-cut, test-rom, test-chain-serial, test-chain-fuse,
-test-chain-reset, test-retest-abort, test-trans, test-trans-abort and
+test-repair-retest, test-repair-reset, test-fuse-load, test-fuse-load-word,
+test-fuse-program, test-fuse-cut, test-fuse-cut-sweep, test-rom,
+test-chain-serial, test-chain-fuse, test-chain-reset,
+test-retest-abort, test-trans, test-trans-abort, test-trans-abort-groups and
 test-trans-reset, and of the layout top from test-pnr. Line and branch counts
 start when the first reset of a model ends, and a cover point counts only
 after the first reset of its clock domain, because the flops start from
@@ -586,7 +588,7 @@ Suites of the option units
        stop and in count mode with saturation, one log record read by OpenOCD
        over remote_bitbang, and the unmapped log registers of the lean build
      - default, lean
-   * - test-repair-ra, test-repair-builtin
+   * - test-repair-ra, test-repair-ra-b, test-repair-builtin
      - random fault maps on memories with spares, with verdicts, INST_FAIL
        and FAIL_COUNT against the models, the repair words read through CAPTURE
        and one SHIFT per instance and then applied by UPDATE, over TAP and
@@ -679,7 +681,7 @@ Suites of the option units
        is skipped unread whatever its body holds, also when record word 1 is
        the commit constant and the CRC word lacks one bit.
      - none
-   * - test-fuse-load
+   * - test-fuse-load, test-fuse-load-word
      - the fuse target on images of one to eight segments (one flip per word
        applied exactly, two to four flips in a word or spread over words
        flagged and not applied, counts printed), the header cases of DR-10 and
@@ -693,18 +695,20 @@ Suites of the option units
        None of its body may be sensed, and the good segments must apply with
        the interrupted flag set. The power-on load of such an image follows,
        then a PROGRAM that appends after the cut segment (``cut_segment_body``).
+       The two to four flips in one word run in test-fuse-load-word.
 
-       In this suite and the two below, every LOAD and power-on load of a
+       In these suites and in test-fuse-program, test-fuse-cut and
+       test-fuse-cut-sweep, every LOAD and power-on load of a
        blank or good image must sense exactly the words that the model reads.
      - default
-   * - test-fuse-program, test-fuse-cut
+   * - test-fuse-program, test-fuse-cut, test-fuse-cut-sweep
      - wafer sort and final test programming with the merged repair applied at
        power-on, the analysis words read through CAPTURE and SHIFT, the chain
        left captured and unapplied by PROGRAM and untouched when it has
        nothing to do, weak and stray bits, no room, the void rule
        (test-fuse-program). A power cut or core reset after every pulse of a
-       PROGRAM, then load, RECOVER and a later PROGRAM (test-fuse-cut, DR-9,
-       SR-3).
+       PROGRAM, then load, RECOVER and a later PROGRAM (test-fuse-cut-sweep,
+       DR-9, SR-3).
 
        Spare rows of instance 0 written by REPLACE and a stuck cell that
        takes a spare column give a record whose word 1 is 0xF3CF3CF3. A

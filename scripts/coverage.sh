@@ -11,8 +11,9 @@ target=90
 
 # Top-level suites of the default build, and the layout top for its own file
 suites="test-top test-top-model test-diag test-diag-garbage test-repair-chain test-repair-retest
-  test-repair-reset test-fuse-load test-fuse-program test-fuse-cut test-rom test-chain-serial
-  test-chain-fuse test-chain-reset test-retest-abort test-trans test-trans-abort test-trans-reset"
+  test-repair-reset test-fuse-load test-fuse-load-word test-fuse-program test-fuse-cut test-fuse-cut-sweep
+  test-rom test-chain-serial test-chain-fuse test-chain-reset test-retest-abort test-trans
+  test-trans-abort test-trans-abort-groups test-trans-reset"
 pnr_suites="test-pnr"
 
 passed=0

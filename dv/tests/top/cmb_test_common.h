@@ -416,14 +416,21 @@ inline const Case* find_case(const std::string& name, const std::vector<Case>& c
 }
 
 // The cases named on the command line, in that order, where a group name stands
-// for its cases. Without names the default list runs. An unknown name is a
-// failed case of its own.
+// for its cases. A name with a leading minus (-single_case) takes that case out
+// of the selection, which is the default list when no other name is given.
+// Without names the default list runs. An unknown name, or a minus name that
+// matches no selected case, is a failed case of its own.
 inline int run_selected(const std::vector<std::string>& names, const std::vector<Case>& cases,
                         const std::vector<CaseGroup>& groups = {}, const CaseHooks& hooks = {}) {
   if (names.empty()) return run_cases(cases, 0, hooks);
   std::vector<Case> tests;
+  std::vector<std::string> dropped;
   int unknown = 0;
   for (const std::string& name : names) {
+    if (name.size() > 1 && name[0] == '-') {
+      dropped.push_back(name.substr(1));
+      continue;
+    }
     const auto group = std::find_if(groups.begin(), groups.end(),
                                     [&](const CaseGroup& item) { return item.first == name; });
     const Case* single = find_case(name, cases, groups);
@@ -435,6 +442,16 @@ inline int run_selected(const std::vector<std::string>& names, const std::vector
       std::printf("FAIL %s (no such case or group)\n", name.c_str());
       ++unknown;
     }
+  }
+  if (tests.empty() && unknown == 0) tests = cases;
+  for (const std::string& name : dropped) {
+    const auto kept = std::remove_if(tests.begin(), tests.end(),
+                                     [&](const Case& item) { return item.first == name; });
+    if (kept == tests.end()) {
+      std::printf("FAIL -%s (no such case in the selection)\n", name.c_str());
+      ++unknown;
+    }
+    tests.erase(kept, tests.end());
   }
   return run_cases(tests, unknown, hooks);
 }

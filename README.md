@@ -239,7 +239,7 @@ names the target that measured each figure.
 | redundancy analysis, 2,000 random maps per spare configuration (rows 0 to 4 by columns 0 to 2) | at least 98 % of exhaustively repairable maps repaired, no unrepairable map declared repaired | 100 % in all 15 configurations, no false repair, every word covers its map | `make test` (unit-ra) |
 | redundancy analysis search time after the group ends, 4 spare rows and 2 spare columns | the specification's bound of 176 cycles | 176 cycles | `make test` (unit-ra) |
 | fuse images with one flipped bit in every word (1 to 8 segments) | every image reads back exactly | 320 of 320 applied exactly | `make test` (test-fuse-load) |
-| fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load) |
+| fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load-word, test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved on the sources with transparent runs (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only). On the current sources the chain and fuse walk proofs passed in the last loaded CI run, and the sequencer's proof timed out there as in the run before, where it passed when run again (prove 401 s, replay 73 s); the others were not rerun to the end | `make formal` |
 | mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | on the sources with transparent runs 61 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11). On the current sources the new row M83 (`cmb_reset`) is killed by test-top, M37, M38 and M50 are killed and M39 is proved again; the whole table was not rerun | `make mutants` |
