@@ -157,10 +157,12 @@ coverage_cpp   = $(if $(filter $(1),$(COVERAGE_MODELS)),dv/coverage/cmb_cov_dump
 
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 
-# Model library name of a file list and its Verilator options
+# Model library name of a file list and its Verilator options. The options are
+# stripped first, so that a call that breaks its line before them names the
+# same library as one that does not.
 space := $(subst ,, )
 tb_model_name = $(subst $(space),_,$(subst =,_,$(subst -,_,$(subst .,_,$(subst /,_,$(subst +,_,$(strip \
-  $(basename $(notdir $(1)))$(2))))))))
+  $(basename $(notdir $(1)))$(strip $(2)))))))))
 
 # The default and campaign models carry the long runs and compile at -O2. The
 # max model compiles at -O1, which runs its suites a quarter faster than -Og
