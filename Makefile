@@ -31,9 +31,9 @@ VARIANTS    := no-repair no-diag no-rom no-apb no-transparent
 variant_param = HAS_$(shell echo $(1) | sed 's/^no-//' | tr a-z A-Z)
 SUITES      := unit-prim unit-tap unit-seq unit-ctrl unit-wrap unit-ra unit-chain unit-fuse unit-diag test-model test-top test-top-model test-lean \
 	test-max test-max-big test-max-all test-campaign-model test-campaign test-trans-campaign-model test-trans-campaign \
-	test-trans-abort test-trans-reset test-diag-model test-diag test-diag-garbage test-diag-replay-a \
-	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-program \
-	test-fuse-cut test-repair-ra test-repair-builtin test-repair-chain test-repair-retest \
+	test-trans-abort test-trans-abort-groups test-trans-reset test-diag-model test-diag test-diag-garbage test-diag-replay-a \
+	test-diag-replay-b test-diag-max test-diag-lean test-fuse-image test-fuse-load test-fuse-load-word test-fuse-program \
+	test-fuse-cut test-fuse-cut-sweep test-repair-ra test-repair-ra-b test-repair-builtin test-repair-chain test-repair-retest \
 	test-repair-reset test-rom test-rom-max test-audit-capture test-audit-repair test-audit-spec test-audit-ops test-meet test-pc-width test-fuse-timing test-access test-harden test-pnr \
 	test-chain-fuse test-chain-reset test-chain-reset-max test-retest-abort \
 	test-chain-serial test-chain-serial-max $(addprefix test-option-,$(VARIANTS)) \
@@ -104,8 +104,8 @@ SUITE_LIMIT ?= 3600
 # starts each suite as soon as its binary is ready. A suite whose binary fails
 # to build leaves no output, which the summary counts as a failure. The longest
 # runs and their models start first, so that none of them ends the stage alone.
-LONG_SUITES := test-campaign test-trans-campaign test-fuse-load test-max-big test-fuse-cut test-chain-serial-max \
-	test-top-model unit-wrap
+LONG_SUITES := test-campaign test-trans-campaign test-fuse-load-word test-max-big test-fuse-load test-fuse-cut-sweep \
+	test-chain-serial-max test-diag-max test-top-model unit-wrap
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -rf $(TEST_DIR)/*.out $(TEST_DIR)/coverage
@@ -127,12 +127,18 @@ VERILATOR_ROOT ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 VERILATOR_ROOT := $(VERILATOR_ROOT)
 TB_CPP   := dv/tb/cmb_harness.cpp dv/model/cmb_mem_model.cpp dv/model/cmb_ref_model.cpp
 TB_HDR   := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/top/*.h dv/tests/campaign/*.h)
-# The model's make joins the caller's job pool (no -j of its own), and smaller
-# output files compile in parallel and keep a mutant's recompile small. Loops
-# of up to 256 passes are unrolled, among them the 144-bit byte mask of every
-# wrapper, which makes the 32-instance campaign model run a sixth faster.
+# The model's make joins the caller's job pool (no -j of its own). Every model
+# file reads the model's precompiled header (about 90 MB for the max model),
+# which takes about half a second per file, so the files are large. Functions
+# are still split at 4,000 statements, which keeps the simulation code as it
+# was with small files. The header differs on every build, so the compiler
+# cache never reuses a model file, and a mutant copy compiles its whole model
+# whatever the file size. Loops of up to 256 passes are unrolled, among them
+# the 144-bit byte mask of every wrapper, which makes the 32-instance campaign
+# model run a sixth faster.
 TB_FLAGS := --cc --build -Wall -Wno-UNUSEDPARAM --assert -O2 --x-assign unique --x-initial unique \
-	--no-timing --output-split 4000 --unroll-count 256 --top-module cmb_tb_top --prefix Vcmb_tb_top -Idv/tb
+	--no-timing --output-split 60000 --output-split-cfuncs 4000 --unroll-count 256 --top-module cmb_tb_top \
+	--prefix Vcmb_tb_top -Idv/tb
 TB_CFLAGS = -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model \
 	-DCMB_TOP_TEST_DIR=\"$(CURDIR)/dv/tests/top\"
 TB_LINK  := -pthread -latomic
@@ -153,21 +159,29 @@ coverage_cpp   = $(if $(filter $(1),$(COVERAGE_MODELS)),dv/coverage/cmb_cov_dump
 
 RTL_SRC  := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv rtl/cfg/*/*.sv)
 
-# Model library name of a file list and its Verilator options
+# Model library name of a file list and its Verilator options. The options are
+# stripped first, so that a call that breaks its line before them names the
+# same library as one that does not.
 space := $(subst ,, )
 tb_model_name = $(subst $(space),_,$(subst =,_,$(subst -,_,$(subst .,_,$(subst /,_,$(subst +,_,$(strip \
-  $(basename $(notdir $(1)))$(2))))))))
+  $(basename $(notdir $(1)))$(strip $(2)))))))))
 
 # The default and campaign models carry the long runs and compile at -O2. The
-# others compile at -Og, which builds the max model in a seventh of the time for
-# a fifth more run time. The run-once code (Verilator's slow files) compiles at
-# -O0 in every model, which builds the campaign model a ninth faster and the
-# layout top, with its coverage points, in half the time. The levels are set
+# max model compiles at -O1, which runs its suites a quarter faster than -Og
+# (test-max-big 144 instead of 201 CPU-s, run side by side). The others compile
+# at -Og. The run-once code (Verilator's slow files) compiles at -O0 in every
+# model, which builds the campaign model a ninth faster and the layout top, with
+# its coverage points, in half the time. The Verilator library compiles at -O2
+# in every model, because every evaluation calls its assertion controls, and the
+# compiler cache then shares it between models. Built with make -j2 and the
+# compiler cache off, the max model takes 209 CPU-s (235 with -Og and files of
+# 4,000 statements) and the default model 145 CPU-s (175). The levels are set
 # through OPT_* only, because -CFLAGS comes later on the command line and would
 # override OPT_SLOW.
 O2_MODELS := cmb_default cmb_campaign
-model_cflags = $(if $(filter $(1),$(O2_MODELS)),-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2",\
-  -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og")
+O1_MODELS := cmb_max
+model_opt    = $(if $(filter $(1),$(O2_MODELS)),-O2,$(if $(filter $(1),$(O1_MODELS)),-O1,-Og))
+model_cflags = -MAKEFLAGS "OPT_FAST=$(call model_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # Testbench top of a model, where it is not dv/tb/cmb_tb_top.sv
 tb_top = $(or $(TB_TOP_$(1)),dv/tb/cmb_tb_top.sv)
@@ -318,14 +332,27 @@ $(eval $(call tb_rule,fuse_top,rtl/cmb_default.f,dv/model/cmb_fuse_image.cpp dv/
 test-fuse-image:
 	$(call run_suite,test-fuse-image,fuse_image,)
 
+# The longest cases of the load and cut groups run as suites of their own,
+# beside the rest of their group. Every case builds its own harness from a
+# fixed seed, so a case runs the same alone. program_cut_recoverable checks
+# the results of both cut sweeps, so it runs after them in their suite. A minus
+# name takes a case out.
 test-fuse-load:
-	$(call run_suite,test-fuse-load,fuse_top,load)
+	$(call run_suite,test-fuse-load,fuse_top,load -multi_flips_word)
+
+test-fuse-load-word:
+	$(call run_suite,test-fuse-load-word,fuse_top,multi_flips_word)
 
 test-fuse-program:
 	$(call run_suite,test-fuse-program,fuse_top,program)
 
+FUSE_CUT_SWEEP := program_cut_power program_cut_core_reset program_cut_recoverable
+
 test-fuse-cut:
-	$(call run_suite,test-fuse-cut,fuse_top,cut)
+	$(call run_suite,test-fuse-cut,fuse_top,cut $(addprefix -,$(FUSE_CUT_SWEEP)))
+
+test-fuse-cut-sweep:
+	$(call run_suite,test-fuse-cut-sweep,fuse_top,$(FUSE_CUT_SWEEP))
 
 # Fail capture: one harness binary per build serves the directed cases and the
 # replay maps. Suites that share a binary name it as a prerequisite, so that a
@@ -370,8 +397,12 @@ test-diag-lean:
 # against the reference model and the analysis model. The suites share one binary.
 $(eval $(call tb_rule,repair_default,rtl/cmb_default.f,dv/model/cmb_ra_model.cpp dv/tests/top/cmb_repair_test.cpp))
 
+# The two map sets of the analysis run as suites of their own
 test-repair-ra:
-	$(call run_suite,test-repair-ra,repair_default,ra)
+	$(call run_suite,test-repair-ra,repair_default,ra -ra_maps_b)
+
+test-repair-ra-b:
+	$(call run_suite,test-repair-ra-b,repair_default,ra_maps_b)
 
 test-repair-builtin:
 	$(call run_suite,test-repair-builtin,repair_default,builtin)
@@ -454,8 +485,12 @@ test-fuse-timing:
 $(eval $(call tb_rule,trans_abort,rtl/cmb_default.f,dv/tests/campaign/cmb_transparent.cpp \
   dv/tests/top/cmb_trans_abort_test.cpp))
 
+# The sweeps over two groups run beside the rest of the ABORT cases
 test-trans-abort:
-	$(call run_suite,test-trans-abort,trans_abort,abort)
+	$(call run_suite,test-trans-abort,trans_abort,abort -abort_two_groups_apb -abort_two_groups_tap)
+
+test-trans-abort-groups:
+	$(call run_suite,test-trans-abort-groups,trans_abort,abort_two_groups_apb abort_two_groups_tap)
 
 test-trans-reset:
 	$(call run_suite,test-trans-reset,trans_abort,reset)
@@ -534,15 +569,16 @@ SUITE_BINARIES := test-top:top_default test-top-model:top_model test-lean:build_
 	test-max:build_max test-max-big:build_max test-max-all:build_max test-model:test_model \
 	test-campaign-model:campaign_model test-campaign:campaign_rtl test-trans-campaign-model:campaign_trans_model \
 	test-trans-campaign:campaign_trans_rtl test-fuse-image:fuse_image \
-	test-fuse-load:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
+	test-fuse-load:fuse_top test-fuse-load-word:fuse_top test-fuse-program:fuse_top test-fuse-cut:fuse_top \
+	test-fuse-cut-sweep:fuse_top \
 	test-diag-model:test_fail_log test-diag:diag_default test-diag-garbage:diag_default \
 	test-diag-replay-a:diag_default test-diag-replay-b:diag_default test-diag-max:diag_max \
-	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-builtin:repair_default \
+	test-diag-lean:diag_lean test-repair-ra:repair_default test-repair-ra-b:repair_default test-repair-builtin:repair_default \
 	test-repair-chain:repair_default test-repair-retest:repair_default \
 	test-repair-reset:repair_default test-rom:rom_default test-rom-max:rom_max \
 	test-audit-capture:audit_capture test-audit-repair:audit_repair test-audit-spec:audit_spec test-audit-ops:audit_ops test-meet:meet_default test-pc-width:pc_width \
 	test-fuse-timing:fuse_timing test-access:access test-harden:harden test-pnr:pnr_top \
-	test-trans-abort:trans_abort test-trans-reset:trans_abort test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
+	test-trans-abort:trans_abort test-trans-abort-groups:trans_abort test-trans-reset:trans_abort test-chain-fuse:chain_fuse test-chain-reset:chain_fuse test-chain-reset-max:chain_fuse_max \
 	test-retest-abort:chain_fuse \
 	test-chain-serial:chain_default test-chain-serial-max:chain_max \
 	$(foreach variant,$(VARIANTS),test-option-$(variant):option_$(variant)) \
@@ -593,8 +629,9 @@ mutant-fuse:
 ifneq ($(strip $(CASES)),)
 	$(call run_suite,mutant-fuse,fuse_top,$(CASES))
 else
-	@$(MAKE) --no-print-directory test-fuse-load test-fuse-program
-	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-program.out | grep -E "^[0-9]+ passed"
+	@$(MAKE) --no-print-directory test-fuse-load test-fuse-load-word test-fuse-program
+	@cat $(TEST_DIR)/test-fuse-load.out $(TEST_DIR)/test-fuse-load-word.out $(TEST_DIR)/test-fuse-program.out \
+	  | grep -E "^[0-9]+ passed"
 endif
 
 clean:
