@@ -257,10 +257,17 @@ test-max-all:
 	$(call run_suite,test-max-all,build_max,max max_all_march)
 
 # Fault campaign: the test configuration swaps the build's instance table for
-# 32 small instances, so one run carries one fault in each of them.
-$(BUILD_DIR)/tb/cmb_campaign.f: rtl/cmb_default.f
+# 32 small instances, so one run carries one fault in each of them. Options of
+# the campaign model follow its file list, after the common ones. Its C++
+# compiles as four groups instead of 166 files, because every compiler run
+# spends about a second on the templates of the model header. From an empty
+# build folder, make -j2 of both campaign programs took 245 CPU-s instead of
+# 308 to 333, and the runs are as fast as before.
+CAMPAIGN_VFLAGS := --output-groups 4
+$(call write_if_changed,$(BUILD_DIR)/tb/cmb_campaign.options,$(CAMPAIGN_VFLAGS))
+$(BUILD_DIR)/tb/cmb_campaign.f: rtl/cmb_default.f $(BUILD_DIR)/tb/cmb_campaign.options
 	@mkdir -p $(@D)
-	sed 's#rtl/cfg/default/cmb_cfg_pkg.sv#dv/cfg/campaign/cmb_cfg_pkg.sv#' $< > $@
+	{ sed 's#rtl/cfg/default/cmb_cfg_pkg.sv#dv/cfg/campaign/cmb_cfg_pkg.sv#' $<; echo '$(CAMPAIGN_VFLAGS)'; } > $@
 
 $(eval $(call tb_rule,campaign_rtl,$(BUILD_DIR)/tb/cmb_campaign.f,dv/tests/campaign/cmb_fault_list.cpp dv/tests/campaign/campaign_rtl.cpp))
 $(BUILD_DIR)/tb/campaign_rtl/campaign_rtl: $(BUILD_DIR)/tb/cmb_campaign.f dv/cfg/campaign/cmb_cfg_pkg.sv
