@@ -291,6 +291,9 @@ test-model:
 test-campaign-model:
 	$(call run_suite,test-campaign-model,campaign_model,$(CURDIR)/dv/cfg/campaign/cmb_cfg_pkg.sv)
 
+# Each campaign program forks --jobs workers. Under make -j a worker past the
+# first starts only once it holds a job slot of make, so the campaigns share
+# the slots of the suites beside them instead of adding to them.
 test-campaign:
 	$(call run_suite,test-campaign,campaign_rtl,--jobs $(JOBS))
 

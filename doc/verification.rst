@@ -275,6 +275,11 @@ Suites
 The campaign configuration (``dv/cfg/campaign/cmb_cfg_pkg.sv``) replaces the
 build's instance table with 32 instances of 64 to 512 words, 13 of them with a
 non-power-of-two row count, so that a run of the built-in set stays short.
+The two RTL campaign programs split their runs over ``--jobs`` workers (make
+passes ``JOBS``). Run r goes to worker r mod jobs, and each worker has its own
+harness and seed, so the results do not depend on when a worker starts. Under
+``make -j`` a worker past the first starts only once it holds one of make's job
+slots.
 
 Top-level tests
 ---------------

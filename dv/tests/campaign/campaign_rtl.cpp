@@ -1,6 +1,3 @@
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -138,9 +135,8 @@ int main(int argc, char** argv) {
   }
   auto begin = std::chrono::steady_clock::now();
 
-  std::vector<int> fds;
-  std::vector<pid_t> pids;
-  if (!spawn_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); }, &fds, &pids)) return 2;
+  const std::vector<WorkerOutput> outputs =
+      run_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); });
 
   int passed = 0;
   int failed = 0;
@@ -154,11 +150,8 @@ int main(int argc, char** argv) {
       cycles += wall;
     }
   };
-  for (size_t j = 0; j < fds.size(); j++) {
-    FILE* in = fdopen(fds[j], "r");
-    char buffer[1024];
-    while (in && std::fgets(buffer, sizeof buffer, in)) {
-      std::string line(buffer);
+  for (size_t j = 0; j < outputs.size(); j++) {
+    for (const std::string& line : outputs[j].lines) {
       if (line.rfind("AGREE ", 0) == 0) {
         passed++;
         account(line);
@@ -167,14 +160,11 @@ int main(int argc, char** argv) {
         account(line);
         std::printf("FAIL campaign_run_%s", line.c_str() + 9);
       } else {
-        std::fputs(buffer, stdout);
+        std::fputs(line.c_str(), stdout);
         if (line.rfind("worker exception", 0) == 0) failed++;
       }
     }
-    if (in) std::fclose(in);
-    int status = 0;
-    waitpid(pids[j], &status, 0);
-    if (!WIFEXITED(status) || WEXITSTATUS(status) != 0) {
+    if (!outputs[j].ok) {
       std::printf("worker %zu ended abnormally\n", j);
       failed++;
     }

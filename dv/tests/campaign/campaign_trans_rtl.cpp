@@ -1,6 +1,3 @@
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <chrono>
 #include <cstdarg>
 #include <cstdio>
@@ -187,9 +184,8 @@ int main(int argc, char** argv) {
   }
   const auto begin = std::chrono::steady_clock::now();
 
-  std::vector<int> fds;
-  std::vector<pid_t> pids;
-  if (!spawn_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); }, &fds, &pids)) return 2;
+  const std::vector<WorkerOutput> outputs =
+      run_workers(jobs, [&](int j, int fd) { return worker(j, jobs, first, last, fd); });
 
   struct Count {
     int total = 0;
@@ -206,11 +202,9 @@ int main(int argc, char** argv) {
   int wdf_misses = 0;  // write disturb misses outside the listed classes
   int failed = 0;
   uint64_t cycles = 0;
-  for (size_t j = 0; j < fds.size(); ++j) {
-    FILE* in = fdopen(fds[j], "r");
-    char buffer[1024];
-    while (in && std::fgets(buffer, sizeof(buffer), in)) {
-      const std::string line(buffer);
+  for (size_t j = 0; j < outputs.size(); ++j) {
+    for (const std::string& line : outputs[j].lines) {
+      const char* buffer = line.c_str();
       unsigned run = 0;
       unsigned inst = 0;
       int ecc = 0;
@@ -247,10 +241,7 @@ int main(int argc, char** argv) {
         if (line.rfind("worker exception", 0) == 0) ++failed;
       }
     }
-    if (in) std::fclose(in);
-    int status = 0;
-    waitpid(pids[j], &status, 0);
-    if (!WIFEXITED(status) || WEXITSTATUS(status) != 0) {
+    if (!outputs[j].ok) {
       std::printf("worker %zu ended abnormally\n", j);
       ++failed;
     }

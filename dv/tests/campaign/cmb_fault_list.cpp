@@ -1,8 +1,14 @@
 #include "cmb_fault_list.h"
 
+#include <fcntl.h>
+#include <poll.h>
+#include <sys/wait.h>
 #include <unistd.h>
 
 #include <algorithm>
+#include <cerrno>
+#include <cstdio>
+#include <cstdlib>
 #include <memory>
 
 namespace cmb {
@@ -178,17 +184,97 @@ void emit(int fd, const std::string& line) {
   }
 }
 
-bool spawn_workers(int jobs, const std::function<int(int, int)>& worker, std::vector<int>* fds,
-                   std::vector<pid_t>* pids) {
-  for (int j = 0; j < jobs; ++j) {
+namespace {
+
+// MAKE JOB SERVER
+// MAKEFLAGS names a fifo (fifo:PATH) or a pipe (R,W). Each token read is one
+// more job slot, and the recipe's own slot needs none. The read side is opened
+// afresh and nonblocking, so a token taken by another job between poll and read
+// cannot stall the pool while its workers wait on full pipes.
+class JobSlots {
+ public:
+  JobSlots() {
+    const char* flags = std::getenv("MAKEFLAGS");
+    if (!flags) return;
+    const std::string text = flags;
+    const std::string key = "--jobserver-auth=";
+    const size_t at = text.find(key);
+    if (at == std::string::npos) return;
+    const std::string auth = text.substr(at + key.size(), text.find(' ', at) - at - key.size());
+    if (auth.rfind("fifo:", 0) == 0) {
+      read_fd_ = open(auth.substr(5).c_str(), O_RDONLY | O_NONBLOCK);
+      write_fd_ = open(auth.substr(5).c_str(), O_WRONLY | O_NONBLOCK);
+      own_write_ = true;
+    } else {
+      int read_end = -1;
+      int write_end = -1;
+      if (std::sscanf(auth.c_str(), "%d,%d", &read_end, &write_end) != 2) return;
+      if (fcntl(read_end, F_GETFD) < 0 || fcntl(write_end, F_GETFD) < 0) return;
+      read_fd_ = open(("/proc/self/fd/" + std::to_string(read_end)).c_str(), O_RDONLY | O_NONBLOCK);
+      write_fd_ = write_end;
+    }
+    if (read_fd_ < 0 || write_fd_ < 0) close_all();
+  }
+  ~JobSlots() { close_all(); }
+  JobSlots(const JobSlots&) = delete;
+  JobSlots& operator=(const JobSlots&) = delete;
+
+  bool active() const { return read_fd_ >= 0; }
+  int fd() const { return read_fd_; }
+  bool take(char* token) { return read(read_fd_, token, 1) == 1; }
+  void give(char token) {
+    while (write(write_fd_, &token, 1) < 0 && errno == EINTR) {
+    }
+  }
+
+ private:
+  int read_fd_ = -1;
+  int write_fd_ = -1;
+  bool own_write_ = false;
+  void close_all() {
+    if (read_fd_ >= 0) close(read_fd_);
+    if (own_write_ && write_fd_ >= 0) close(write_fd_);
+    read_fd_ = -1;
+    write_fd_ = -1;
+  }
+};
+
+struct Running {
+  pid_t pid = -1;
+  int fd = -1;
+  bool token = false;  // holds a job server token, else the recipe's own slot
+  char token_value = 0;
+  std::string partial;
+};
+
+}  // namespace
+
+std::vector<WorkerOutput> run_workers(int jobs, const std::function<int(int, int)>& worker) {
+  JobSlots slots;
+  std::vector<WorkerOutput> outputs(static_cast<size_t>(std::max(jobs, 0)));
+  std::vector<Running> running(outputs.size());
+  int next = 0;
+  int active = 0;
+
+  // Forks worker `next` into a slot, a failed start leaves its output not ok
+  auto start = [&](bool token, char token_value) {
+    Running& slot = running[static_cast<size_t>(next)];
+    slot.token = token;
+    slot.token_value = token_value;
+    const int index = next++;
     int pipe_fd[2];
     if (pipe(pipe_fd) != 0) return false;
     const pid_t pid = fork();
+    if (pid < 0) {
+      close(pipe_fd[0]);
+      close(pipe_fd[1]);
+      return false;
+    }
     if (pid == 0) {
       close(pipe_fd[0]);
       int rc = 1;
       try {
-        rc = worker(j, pipe_fd[1]);
+        rc = worker(index, pipe_fd[1]);
       } catch (const std::exception& error) {
         emit(pipe_fd[1], std::string("worker exception: ") + error.what());
       }
@@ -196,10 +282,76 @@ bool spawn_workers(int jobs, const std::function<int(int, int)>& worker, std::ve
       _exit(rc);
     }
     close(pipe_fd[1]);
-    fds->push_back(pipe_fd[0]);
-    pids->push_back(pid);
+    slot.pid = pid;
+    slot.fd = pipe_fd[0];
+    ++active;
+    return true;
+  };
+
+  // A slot freed by a worker goes to the next one, or back to make
+  auto hand_on = [&](bool token, char token_value) {
+    while (next < jobs) {
+      if (start(token, token_value)) return;
+    }
+    if (token) slots.give(token_value);
+  };
+
+  // Without a job server every worker starts at once
+  if (!slots.active()) {
+    while (next < jobs) start(false, 0);
+  } else if (jobs > 0) {
+    hand_on(false, 0);
   }
-  return true;
+
+  while (active > 0) {
+    std::vector<pollfd> waiting;
+    std::vector<size_t> owner;
+    for (size_t j = 0; j < running.size(); ++j) {
+      if (running[j].fd < 0) continue;
+      waiting.push_back({running[j].fd, POLLIN, 0});
+      owner.push_back(j);
+    }
+    const bool want_slot = slots.active() && next < jobs;
+    if (want_slot) waiting.push_back({slots.fd(), POLLIN, 0});
+    if (poll(waiting.data(), waiting.size(), -1) < 0) {
+      if (errno == EINTR) continue;
+      break;
+    }
+
+    if (want_slot && (waiting.back().revents & POLLIN)) {
+      char token = 0;
+      if (slots.take(&token)) hand_on(true, token);
+    }
+    for (size_t k = 0; k < owner.size(); ++k) {
+      if (!waiting[k].revents) continue;
+      Running& slot = running[owner[k]];
+      char buffer[4096];
+      const ssize_t count = read(slot.fd, buffer, sizeof buffer);
+      if (count < 0 && errno == EINTR) continue;
+      if (count > 0) {
+        slot.partial.append(buffer, static_cast<size_t>(count));
+        size_t from = 0;
+        for (size_t end = slot.partial.find('\n'); end != std::string::npos; end = slot.partial.find('\n', from)) {
+          outputs[owner[k]].lines.push_back(slot.partial.substr(from, end + 1 - from));
+          from = end + 1;
+        }
+        slot.partial.erase(0, from);
+        continue;
+      }
+
+      // End of output, the worker has exited or is exiting
+      if (!slot.partial.empty()) outputs[owner[k]].lines.push_back(slot.partial);
+      close(slot.fd);
+      slot.fd = -1;
+      int status = 0;
+      while (waitpid(slot.pid, &status, 0) < 0 && errno == EINTR) {
+      }
+      outputs[owner[k]].ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+      --active;
+      hand_on(slot.token, slot.token_value);
+    }
+  }
+  return outputs;
 }
 
 }  // namespace cmb

@@ -1,7 +1,5 @@
 #pragma once
 
-#include <sys/types.h>
-
 #include <cstdint>
 #include <functional>
 #include <string>
@@ -30,11 +28,19 @@ uint32_t campaign_runs(const std::vector<CampaignFault>& faults);
 RunOutcome model_run(const std::vector<InstShape>& shapes, const std::vector<CampaignFault>& faults, uint32_t run);
 
 // WORKER POOL
-// Each worker writes whole lines into its own pipe. spawn_workers forks jobs
-// workers, each running worker(index, write end), and returns the read end and
-// pid of each, or false when a pipe cannot be made.
+// Each worker writes whole lines into its own pipe. run_workers forks jobs
+// workers, each running worker(index, write end), reads every pipe while the
+// workers run and returns the lines of each worker (line ends kept) in worker
+// order. Under a make job server a worker past the first starts only once it
+// holds a job slot, so the pool shares make's slots with the suites beside it.
+// The runs and seed of a worker must depend on its index alone, because its
+// start time does not.
+struct WorkerOutput {
+  std::vector<std::string> lines;
+  bool ok = false;  // started and exited with status 0
+};
+
 void emit(int fd, const std::string& line);
-bool spawn_workers(int jobs, const std::function<int(int, int)>& worker, std::vector<int>* fds,
-                   std::vector<pid_t>* pids);
+std::vector<WorkerOutput> run_workers(int jobs, const std::function<int(int, int)>& worker);
 
 }  // namespace cmb
