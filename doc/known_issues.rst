@@ -82,11 +82,10 @@ Test results
 CI
 ==
 
-* CI aims at half an hour on eight cores. The last run on an idle machine
-  took 2,995 s, 1,801 s of it in the mutant stage, where one eqy proof ran
-  into its limit. The test stage alone took 1,139 s and 137 CPU minutes
-  there, so a two-core machine needs more than an hour for the tests. The
-  current sources were run only on a loaded machine (README, CI).
+* CI aims at half an hour on eight cores and took 1,738 s there (README,
+  CI). Its 182.9 CPU minutes, 103.6 of them in the tests, mean a two-core
+  machine needs about an hour and a half, within the two-hour stop but far
+  from the aim. Two cores were not measured.
 
 Formal
 ======

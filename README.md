@@ -149,14 +149,11 @@ formal beside the tests, and prints the wall time and CPU minutes of each stage 
 use. Every suite, bench, proof and stage is judged from its count line and its exit status, and
 each has a wall-clock limit (Verification, CI).
 
-On the current sources one run from a fresh clone with an empty HOME used the eight cores of this
-machine while other builds ran beside it (load average 11 to 21). Lint and elab passed 19 of 19
-(166 s), the tests gave 5,204 passed and 0 failed (3,160 s, 182.7 CPU minutes), formal passed
-24 of 24 beside them (1,471 s, the sequencer's prove task 49 s), coverage passed 3 of 3 and the
-mutant stage 67 of 67, in 4,392 s in all (281.4 CPU minutes). The equivalence proofs of five
-mutant rows were changed after that run and passed again on their own. No run on an idle
-machine was made on these sources, so the half-hour aim of the requirements is not shown (see
-the known issues).
+On the current sources one run from a fresh clone with an empty HOME on the eight cores of this
+machine, with nothing else running, passed 5,317 of 5,317 checks in 1,738 s (182.9 CPU minutes).
+Lint and elab passed 19 of 19 (36 s), the tests 5,204 of 5,204 (898 s, 103.6 CPU minutes),
+formal 24 of 24 beside them (239 s), coverage 3 of 3 (14 s) and the mutant stage 67 of 67
+(789 s, 69.4 CPU minutes). Two cores were not measured.
 
 ## Layout
 
@@ -232,7 +229,7 @@ names the target that measured each figure.
 | fuse images with 2 to 4 flipped bits in one word, or spread with at least 2 in one word | every image flagged | 1,656 and 192 images, every one flagged and none applied | `make test` (test-fuse-load-word, test-fuse-load) |
 | ROM run on the default build's 1,024-word ROM, RUN_CYCLES | none stated | 1,040 | `make test` (test-rom) |
 | SymbiYosys proofs in `formal/` (FIFO, register file, fuse port, bridge, collector, hold path at two and nine wrappers, fabric, count and record trees, step budget and transparent passes of the sequencer, fuse load walk, serial chain), each property also run as SVA in a Verilator bench | every proof passes | 12 of 12 proved and 12 of 12 benches passed on the current sources (the sequencer's rule that no error arises in a test pass to a depth of 20 cycles only) | `make formal` |
-| mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 62 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) in the CI run on the current sources; the proofs of M03, M11, M18, M23 and M39 were changed after it and passed again row by row (Verification, Equivalence proofs) | `make mutants` |
+| mutant table, 67 active rows of 83 (planted faults, the retired rows keep their reason) | every one killed or proved equivalent, at most two waived | 62 killed, 4 proved equivalent by eqy (M03, M18, M23, M39), 1 waived with its qualified proof (M11) | `make mutants` |
 | coverage of `rtl/` over a subset of the top-level suites (Verilator line and branch points) | 90 % of lines and of branches, every cover point hit | 97.9 % of line points (777 of 794), 96.3 % of branch points (909 of 944), 35 of 35 cover points hit, counted from the end of the first reset | `make coverage` |
 | hold protocol model, 2 wrappers with registered holds and the pop-to-record latency | no error, no deadlock | no error, every state reaches idle (states and time in Fail capture hold protocol, Results) | `make model` |
 | default and max builds and the layout top after synthesis, worst setup slack at the slow corner and hold slack at the fast corner | 0 or more | no negative slack in any of the three (cells and slacks in Synthesis and timing, Results) | `make synth-default`, `make synth-max`, `make synth-pnr` |
